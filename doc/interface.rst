@@ -1,0 +1,537 @@
+Interface
+=========
+
+This chapter gives what you see at the ports and registers of ``ctr_top``.
+Every rule a testbench or driver needs is stated here once. Arithmetic of the
+datapath units is in the unit chapters (channelizer, window capture,
+correlator, tracking bank, acquisition engine), and those chapters are part of
+the specification.
+
+Clock and reset
+---------------
+
+The block has one clock, ``clk_i``, at 450 MHz, and one asynchronous
+active-low reset, ``rst_ni``, whose deassertion you must synchronize to
+``clk_i``. Reset clears every control register, counter, queue and window,
+and sets every register to the reset value in the tables below. While
+``rst_ni`` is low, ``s_axis_tready_o``, ``pready_o``, ``m_axi_awvalid_o``,
+``m_axi_wvalid_o`` and ``m_axi_bready_o`` are low and no interrupt is
+asserted. A reset abandons outstanding AXI bursts, so the interconnect must be
+reset with the block. In the first cycle after reset the block accepts a
+stream transfer and an APB access as in any other cycle. The PPS input passes
+a two-flop synchronizer, and a PPS edge in the last two cycles of reset is
+not latched.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 10 65
+
+   * - Port
+     - Dir
+     - Description
+   * - ``clk_i``
+     - in
+     - 450 MHz clock
+   * - ``rst_ni``
+     - in
+     - Asynchronous reset, active low
+   * - ``s_axis_tvalid_i``
+     - in
+     - Sample valid
+   * - ``s_axis_tready_o``
+     - out
+     - Sample ready. Low only when the ingest FIFO is full, or in reset.
+   * - ``s_axis_tdata_i[31:0]``
+     - in
+     - I in [11:0] and Q in [27:16], two's complement. Other bits are ignored.
+   * - ``pps_i``
+     - in
+     - PPS strobe, asynchronous, rising edge active
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - APB4 control
+   * - ``paddr_i[15:0]``
+     - in
+     - APB4 byte address. Bits 1:0 are ignored.
+   * - ``pwdata_i[31:0]``, ``pstrb_i[3:0]``
+     - in
+     - APB4 write data and byte strobes
+   * - ``pprot_i[2:0]``
+     - in
+     - APB4 protection. Bit 0 set marks a privileged access.
+   * - ``prdata_o[31:0]``, ``pready_o``, ``pslverr_o``
+     - out
+     - APB4 read data, ready and error
+   * - ``m_axi_aw*``
+     - out/in
+     - AXI4 write address: ``awid[1:0]``, ``awaddr[39:0]``, ``awlen[7:0]``,
+       ``awsize[2:0]``, ``awburst[1:0]``, ``awcache[3:0]``, ``awprot[2:0]``,
+       ``awvalid``, ``awready``
+   * - ``m_axi_w*``
+     - out/in
+     - AXI4 write data: ``wdata[63:0]``, ``wstrb[7:0]``, ``wlast``,
+       ``wvalid``, ``wready``
+   * - ``m_axi_b*``
+     - in/out
+     - AXI4 write response: ``bid[1:0]``, ``bresp[1:0]``, ``bvalid``,
+       ``bready``
+   * - ``irq_client_o[3:0]``
+     - out
+     - Level interrupt of each client
+   * - ``irq_mgmt_o``
+     - out
+     - Level interrupt of the management page
+
+The block issues no AXI reads, so it has no read-channel ports.
+
+Sample stream
+-------------
+
+One sample is expected every 16 cycles (28.125 MS/s). The ingest FIFO absorbs
+jitter of a few samples. A sample that arrives faster than one per 16 cycles
+on average fills the FIFO and holds ``s_axis_tready_o`` low until a slot
+frees. Gaps in the stream delay processing but never skew a timestamp,
+because every time in the block is an index of accepted samples. The input
+sample with index *t* is the *t*-th transfer accepted since reset, counting
+from 0. Every sample time is 48 bits and wraps modulo 2\ :sup:`48`.
+
+Timestamps in records are 48.6 fixed point, in input samples, so the least
+significant bit is 1/64 sample.
+
+APB
+---
+
+Accesses complete with ``pready_o`` high in the access phase's first cycle,
+with no wait states. Reads and writes are 32 bits wide. A write with
+``pstrb_i`` other than ``4'b1111`` is refused. A refused access returns
+``pslverr_o`` high, writes nothing and reads zero. An access is refused when
+it hits an unmapped address, a management register without ``pprot_i[0]``, a
+channel window of a channel that the page's client does not own, a read-only
+register by a write, or a write whose value the register's rules forbid.
+
+The address space has five pages of 4 KiB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Base
+     - Page
+   * - ``0x0000``
+     - Management, privileged accesses only
+   * - ``0x1000``
+     - Client 0
+   * - ``0x2000``
+     - Client 1
+   * - ``0x3000``
+     - Client 2
+   * - ``0x4000``
+     - Client 3
+
+Addresses from ``0x5000`` up are unmapped.
+
+Management page
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 8 58
+
+   * - Offset
+     - Name
+     - Access
+     - Description
+   * - ``0x000``
+     - ``ID``
+     - RO
+     - ``0x43544E31``
+   * - ``0x004``
+     - ``FEATURES``
+     - RO
+     - [0] ramp combine built, [1] carrier phase built, [12:8] channels
+       (24), [18:16] clients (4), [27:24] acquisition slots (8)
+   * - ``0x008``
+     - ``CARRIER_FREQ``
+     - RW
+     - Carrier frequency in Hz, 1,500,000,000 to 1,700,000,000. Reset
+       1,600,000,000. Other values are refused.
+   * - ``0x00C``
+     - ``INPUT_STATUS``
+     - RW1C
+     - [0] the stream was held off by a full FIFO since last cleared
+   * - ``0x010``
+     - ``IRQ_STATUS``
+     - RW1C
+     - [0] PPS latched, [1] input held off
+   * - ``0x014``
+     - ``IRQ_ENABLE``
+     - RW
+     - Enable of each ``IRQ_STATUS`` bit
+   * - ``0x018``
+     - ``SAMPLE_COUNT_LO``
+     - RO
+     - Sample counter [31:0]. Reading it holds [47:32] for the next read of
+       ``SAMPLE_COUNT_HI``.
+   * - ``0x01C``
+     - ``SAMPLE_COUNT_HI``
+     - RO
+     - [15:0] held sample counter [47:32]
+   * - ``0x020``
+     - ``PPS_LO``
+     - RO
+     - Sample count at the last PPS edge [31:0]. Reading it holds the
+       high word.
+   * - ``0x024``
+     - ``PPS_HI``
+     - RO
+     - [15:0] held count [47:32], [19:16] cycle within the sample (1/16
+       sample)
+   * - ``0x040 + 4c``
+     - ``WEIGHT[c]``
+     - RW
+     - Acquisition weight of client *c*, 1 to 8. Reset 1.
+   * - ``0x050 + 4c``
+     - ``BUF_QUOTA[c]``
+     - RW
+     - Snapshot buffer quota of client *c*, 0 to 64. Reset 16.
+   * - ``0x060 + 4c``
+     - ``SLOT_QUOTA[c]``
+     - RW
+     - Acquisition slot quota of client *c*, 0 to 8. Reset 2.
+   * - ``0x070 + 4c``
+     - ``BUF_IN_USE[c]``
+     - RO
+     - Snapshot buffers held by client *c*
+   * - ``0x100 + 16c``
+     - ``RING_BASE_LO[c]``
+     - RW
+     - Ring base [31:0], 32-byte aligned ([4:0] read zero)
+   * - ``0x104 + 16c``
+     - ``RING_BASE_HI[c]``
+     - RW
+     - [7:0] ring base [39:32]
+   * - ``0x108 + 16c``
+     - ``RING_SIZE[c]``
+     - RW
+     - [4:0] log2 of the ring size in records, 4 to 16. Reset 4.
+   * - ``0x10C + 16c``
+     - ``RING_STATE[c]``
+     - RO
+     - [0] idle: the ring is disabled and has no queued or outstanding record
+   * - ``0x200 + 4n``
+     - ``OWNER[n]``
+     - RW
+     - [1:0] client that owns channel *n*, 0 to 23. Reset 0.
+
+The sum of ``BUF_QUOTA`` may not exceed 64 and the sum of ``SLOT_QUOTA`` may
+not exceed 8. With the ramp combine built, a non-zero ``BUF_QUOTA`` is at
+least 4. A quota below the client's buffers in use is refused. A write of
+``OWNER[n]`` is refused while channel *n* is enabled or busy. Ring base and
+size writes are refused unless the ring is idle.
+
+Client page
+~~~~~~~~~~~
+
+Offsets are from the page base ``0x1000 * (c + 1)``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 8 58
+
+   * - Offset
+     - Name
+     - Access
+     - Description
+   * - ``0x000``
+     - ``RING_HEAD``
+     - RO
+     - Records completed into the ring since it was last enabled, modulo
+       2\ :sup:`32`
+   * - ``0x004``
+     - ``RING_TAIL``
+     - RW
+     - Records consumed by software. A write that would make the
+       occupancy ``HEAD - TAIL`` negative or larger than the ring is refused.
+   * - ``0x008``
+     - ``RING_CTRL``
+     - RW
+     - [0] enable. Enabling clears ``HEAD`` and ``TAIL`` and restarts a ring
+       stopped by a bus error.
+   * - ``0x00C``
+     - ``RING_STATUS``
+     - RO
+     - [0] enabled, [1] idle, [2] stopped by a bus error, [3] full
+   * - ``0x010``
+     - ``IRQ_STATUS``
+     - RW1C
+     - [0] occupancy reached threshold, [1] timeout, [2] record dropped,
+       [3] bus error, [4] acquisition result, [5] loss of lock
+   * - ``0x014``
+     - ``IRQ_ENABLE``
+     - RW
+     - Enable of each ``IRQ_STATUS`` bit
+   * - ``0x018``
+     - ``IRQ_THRESHOLD``
+     - RW
+     - Occupancy at which bit 0 is set, 1 to the ring size. Reset 1.
+   * - ``0x01C``
+     - ``IRQ_TIMEOUT``
+     - RW
+     - Input samples that a non-zero occupancy may wait before bit 1 is
+       set. 0 disables the timeout.
+   * - ``0x020``
+     - ``DROP_COUNT``
+     - RO
+     - Records of this client dropped since reset
+   * - ``0x024``
+     - ``ERROR_COUNT``
+     - RO
+     - Bus errors on this client's ring since reset
+   * - ``0x040``
+     - ``ACQ_STATUS``
+     - RO
+     - Last acquisition result: [0] valid, [1] found, [6:2] channel,
+       [11:8] generation, [15:12] peak count, [31:16] verified C/N0
+   * - ``0x044``
+     - ``ACQ_HANDOFF_SEQ``
+     - RO
+     - Sequence number of the window at which tracking starts
+   * - ``0x060 + 8k``
+     - ``PEAK_POS[k]``
+     - RO
+     - Peak *k* of the last result: [5:0] row, [15:8] bin, [20:16]
+       hypothesis
+   * - ``0x064 + 8k``
+     - ``PEAK_VALUE[k]``
+     - RO
+     - Peak *k* value
+   * - ``0x400 + 64n``
+     - channel window
+     - RW
+     - Registers of channel *n*, below. Only the owner of channel *n* may
+       access them.
+
+A read of ``ACQ_STATUS`` clears its valid bit.
+
+Channel registers
+~~~~~~~~~~~~~~~~~
+
+Offsets are from the channel window ``0x400 + 64 * n`` of the owner's page.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 64
+
+   * - Offset
+     - Name
+     - Access
+     - Description
+   * - ``0x00``
+     - ``CTRL``
+     - RW
+     - [0] enable, [1] warm start. Writing enable from 0 to 1 starts the
+       channel, from 1 to 0 stops it and aborts its armed window.
+   * - ``0x04``
+     - ``STATUS``
+     - RO
+     - [1:0] lock state, [7:4] generation, [8] busy, [9] configuration
+       pending
+   * - ``0x08``
+     - ``PREAMBLE_LO``
+     - RW
+     - Preamble symbols 31 to 0, symbol *i* in bit *i*, 1 for +1 and 0 for -1
+   * - ``0x0C``
+     - ``PREAMBLE_HI``
+     - RW
+     - Preamble symbols 63 to 32
+   * - ``0x10``
+     - ``FORMAT``
+     - RW
+     - [6:0] preamble length in symbols, 32 to 64; [16:8] decimation *R*,
+       64 to 256; [30:24] offsets per window, 3 to 64
+   * - ``0x14``
+     - ``PERIOD``
+     - RW
+     - Burst period in input samples
+   * - ``0x18``
+     - ``START_LO``
+     - RW
+     - Predicted preamble start of the first window [31:0]
+   * - ``0x1C``
+     - ``START_HI``
+     - RW
+     - [15:0] predicted preamble start [47:32]
+   * - ``0x20``
+     - ``CENTRE_FREQ``
+     - RW
+     - Search centre as a signed NCO frequency word (28.125 MHz / 2\ :sup:`32`
+       per LSB)
+   * - ``0x24``
+     - ``CENTRE_RATE``
+     - RW
+     - Rate centre as a signed NCO rate word (2\ :sup:`-32` of a frequency LSB
+       per input sample)
+   * - ``0x28``
+     - ``ACQ``
+     - RW
+     - [2:0] bursts per job, 1 to 4 (1 without the ramp combine); [12:8]
+       hypotheses, 1 to 17; [18:16] peaks verified, 0 to 4; [22:20] CFAR
+       guard cells; [26:24] CFAR reference cells, log2
+   * - ``0x2C``
+     - ``CFAR_THRESHOLD``
+     - RW
+     - [15:0] CFAR threshold factor
+   * - ``0x30``
+     - ``LOCK``
+     - RW
+     - [15:0] lock threshold C/N0 in dB-Hz, 8.8; [19:16] consecutive misses
+       before loss of lock, 1 to 15
+   * - ``0x34``
+     - ``GAIN_TIME``
+     - RW
+     - [15:0] time gain of the predictor
+   * - ``0x38``
+     - ``GAIN_FREQ``
+     - RW
+     - [15:0] frequency gain of the predictor
+   * - ``0x3C``
+     - ``GAIN_RATE``
+     - RW
+     - [15:0] rate gain of the predictor
+
+Every channel register except ``CTRL`` and ``STATUS`` has a shadow and an
+active copy. A write goes to the shadow. The shadow becomes active at once
+while the channel is not busy, and otherwise at the channel's next update
+epoch, after the record of the window that was open when it was written. So a
+window always completes with the settings it opened with. A read returns the
+shadow. A value out of its range is refused.
+
+Records
+-------
+
+Each record is 32 bytes, written as one AXI4 INCR burst of four 64-bit beats
+at ``base + 32 * (HEAD mod size)``. Word *w* is beat *w*.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 76
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 53:0
+     - Time of arrival of the preamble start, input samples, 48.6 unsigned
+   * - 0
+     - 58:54
+     - Channel
+   * - 0
+     - 60:59
+     - Lock state after this window: 0 acquiring, 1 pull-in, 2 tracking,
+       3 coasting
+   * - 0
+     - 63:61
+     - Miss reason: 0 none (measured), 1 acquiring, 2 C/N0 below the lock
+       threshold, 3 peak at the window edge, 4 window aborted, 5 slot not
+       settled
+   * - 1
+     - 31:0
+     - Doppler in mHz, signed
+   * - 1
+     - 63:32
+     - Doppler rate in mHz/s, signed
+   * - 2
+     - 47:0
+     - Carrier phase in cycles, signed 32.16 (zero without the carrier-phase
+       build)
+   * - 2
+     - 63:48
+     - C/N0 in dB-Hz, 8.8
+   * - 3
+     - 31:0
+     - Window sequence number of the channel, from 0 at enable
+   * - 3
+     - 39:32
+     - Flags: [0] measured, [1] edge, [2] carrier phase valid, [3] first
+       window after a hand-off, [4] first window after a new configuration
+   * - 3
+     - 47:40
+     - Consecutive misses
+   * - 3
+     - 63:48
+     - Zero
+
+A record without a measurement carries the predicted time of arrival,
+Doppler and rate, and its miss reason.
+
+Rings and the DMA
+-----------------
+
+Each client has a ring of 2\ :sup:`size` records at its base, a record
+queue of 24 records, and a write ID equal to its number. The DMA serves the
+four queues round robin, one burst at a time, with at most 4 outstanding
+bursts per client. ``awlen`` is 3, ``awsize`` 3, ``awburst`` INCR,
+``awcache`` 0 and ``awprot`` 0. Write data follows address order. ``HEAD``
+advances by one for each OKAY response, in issue order. Responses of one
+client return in order because they share one ID.
+
+A record is dropped and counted in its client's ``DROP_COUNT`` when, at the
+cycle it leaves the tracking bank, its client's ring is disabled or stopped,
+or the ring's occupancy counting queued and outstanding records equals the
+ring size, or the client's queue is full. The DMA never holds up the
+tracking bank, so one client's ring can never delay another client's records.
+A SLVERR or DECERR response stops the client's ring, sets ``RING_STATUS[2]``
+and the bus-error interrupt, and counts the queued records and the records
+still outstanding behind it as dropped. ``HEAD`` does not advance for the
+failed burst. The other rings carry on.
+
+No record of a ring whose occupancy stays below its size is lost while every
+B response of that client returns within 24 burst periods, that is within
+the time in which the tracking bank can emit 24 records, and ``awready`` and
+``wready`` are each never low for more than 512 consecutive cycles. Records
+reach the bus in the order the tracking bank emits them, per client.
+
+When a ring is disabled, the DMA issues no new bursts for it, drops and
+counts the queued records, and waits for the outstanding responses. The ring
+then reports idle, and only then are base and size writes accepted. So no
+write of the old ring reaches memory that software has given to another
+client.
+
+Interrupts
+----------
+
+``irq_client_o[c]`` is high while any enabled bit of client *c*'s
+``IRQ_STATUS`` is set, and ``irq_mgmt_o`` likewise for the management page.
+A status bit is set by its event and cleared by writing 1. When an event and
+a clearing write meet in one cycle, the bit stays set.
+
+Conflicts on one resource
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Windows of several channels close in the same input sample
+     - Their records leave in channel order
+   * - A configuration write while the channel's window is open
+     - The window completes with the old settings and the new ones apply at
+       its update epoch
+   * - Two clients' records ready in one cycle
+     - Served round robin, each client's records in order
+   * - A status event and its write-1-to-clear in one cycle
+     - The bit stays set
+   * - ``SAMPLE_COUNT_LO`` read and the counter's carry in one cycle
+     - The read returns the count before the carry, and the held high word
+       matches it
+   * - A quota write below the buffers in use
+     - Refused with ``PSLVERR``
+   * - An owner write while the channel is enabled or busy
+     - Refused with ``PSLVERR``
+   * - Ring base or size written while the ring is not idle
+     - Refused with ``PSLVERR``
+   * - A full ring
+     - Only its own client's records are dropped and counted
