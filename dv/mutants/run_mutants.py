@@ -1,0 +1,99 @@
+#!/usr/bin/env python3
+"""Apply each listed fault to a copy of the tree and run the test that must catch it."""
+
+import argparse
+import os
+import re
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+
+sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "scripts"))
+import run_tests  # noqa: E402
+
+
+def read_table(path):
+    rows = []
+    with open(path, encoding="utf-8") as handle:
+        header = handle.readline().rstrip("\n").split("\t")
+        for line in handle:
+            if line.strip():
+                rows.append(dict(zip(header, line.rstrip("\n").split("\t"))))
+    return rows
+
+
+def run_mutant(row, tests, sim, out_root):
+    work = os.path.abspath(os.path.join(out_root, row["id"]))
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    for folder in ("rtl", "dv"):
+        shutil.copytree(folder, os.path.join(work, folder),
+                        ignore=shutil.ignore_patterns("__pycache__"))
+    target = os.path.join(work, row["file"])
+    with open(target, encoding="utf-8") as handle:
+        lines = handle.readlines()
+    number = int(row["line"]) - 1
+    if number >= len(lines) or lines[number].strip() != row["old"]:
+        return row, "gone", "line no longer matches the table"
+    indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
+    lines[number] = indent + row["new"] + "\n"
+    with open(target, "w", encoding="utf-8") as handle:
+        handle.writelines(lines)
+    matching = [t for t in tests if t["name"] == row["test"]]
+    if not matching:
+        return row, "error", f"no test named {row['test']}"
+    cwd = os.getcwd()
+    try:
+        os.chdir(work)
+        _, passed, detail, _ = run_tests.run_one(dict(matching[0]), sim, os.path.join(work, "run"))
+    finally:
+        os.chdir(cwd)
+    log = os.path.join(work, "run", row["test"], "sim.log")
+    text = open(log, encoding="utf-8", errors="replace").read() if os.path.exists(log) else ""
+    if passed:
+        return row, "survived", detail
+    if "wall-clock time-out" in detail:
+        return row, "timeout", detail
+    compile_error = re.search(r"^\S+:\d+: error:", text, re.MULTILINE)
+    if "preparation failed" in detail or (compile_error and "Time:" not in text):
+        return row, "build-error", detail
+    return row, "killed", detail
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("table")
+    parser.add_argument("--sim", required=True)
+    parser.add_argument("--out", default="build/mutants")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--lists", nargs="+", default=["dv/tests/unit.txt", "dv/tests/tests.txt"])
+    parser.add_argument("--units", default="", help="comma-separated units to run, all if empty")
+    args = parser.parse_args()
+
+    tests = []
+    for path in args.lists:
+        tests += run_tests.read_list(path)
+    rows = read_table(args.table)
+    if args.units:
+        wanted = set(args.units.split(","))
+        rows = [r for r in rows if r["unit"] in wanted]
+    print(f"running {len(rows)} mutants", flush=True)
+    killed = survived = other = 0
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, outcome, detail in pool.map(lambda r: run_mutant(r, tests, args.sim, args.out), rows):
+            print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {outcome}: {detail}",
+                  flush=True)
+            if outcome == "killed":
+                killed += 1
+            elif outcome == "survived":
+                survived += 1
+            else:
+                other += 1
+    print(f"mutants: {killed} killed, {survived} survived, {other} not run to a verdict")
+    print(f"{killed} passed, {survived + other} failed")
+    return 0 if survived + other == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
