@@ -1,0 +1,241 @@
+// Correlator window load and rotation
+
+`include "ctr_assert.svh"
+
+module ctr_corr_load
+  import ctr_pkg::*;
+#(
+    parameter int unsigned WORDS_W = 8
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Job
+    input  logic                     start_i,
+    input  wmem_addr_t               base_addr_i,
+    input  logic       [WORDS_W-1:0] words_i,
+    input  logic       [        7:0] bin_i,
+    output logic                     done_o,
+
+    // Window memory read port
+    output logic       rd_valid_o,
+    input  logic       rd_ready_i,
+    output wmem_addr_t rd_addr_o,
+    input  logic       rd_data_valid_i,
+    input  wmem_data_t rd_data_i,
+
+    // Rotated sample pairs
+    output logic             pair_valid_o,
+    output logic [WORDS_W:0] pair_index_o,
+    output iq_t              pair_even_o,
+    output iq_t              pair_odd_o
+);
+
+  localparam int unsigned MULT_LATENCY = 1;
+  localparam int unsigned PRODUCT_W = 2 * SAMPLE_W;
+  localparam int unsigned SUM_W = PRODUCT_W;
+  localparam int unsigned ROTATION_SHIFT = 14;
+  localparam int unsigned PAIR_LATENCY = MULT_LATENCY + 2;
+
+  logic                     active_q;
+  logic       [WORDS_W-1:0] words_q;
+  logic       [        7:0] bin_q;
+  logic       [WORDS_W-1:0] issued_q;
+  logic       [WORDS_W-1:0] returned_q;
+  logic       [WORDS_W-1:0] written_q;
+  wmem_addr_t               addr_q;
+  logic       [        7:0] phase_q;
+
+  // Issue the reads in address order
+  assign rd_valid_o = active_q && issued_q != words_q;
+  assign rd_addr_o  = addr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+      words_q <= '0;
+      bin_q <= '0;
+      issued_q <= '0;
+      returned_q <= '0;
+      written_q <= '0;
+      addr_q <= '0;
+      phase_q <= '0;
+    end else begin
+      if (start_i) begin
+        active_q <= 1'b1;
+        words_q <= words_i;
+        bin_q <= bin_i;
+        issued_q <= '0;
+        returned_q <= '0;
+        written_q <= '0;
+        addr_q <= base_addr_i;
+        phase_q <= '0;
+      end else begin
+        if (done_o) begin
+          active_q <= 1'b0;
+        end
+        if (rd_valid_o && rd_ready_i) begin
+          issued_q <= issued_q + 1'b1;
+          addr_q   <= addr_q + 1'b1;
+        end
+        if (rd_data_valid_i && active_q) begin
+          returned_q <= returned_q + 1'b1;
+          phase_q <= phase_q + {bin_q[6:0], 1'b0};
+        end
+        if (pair_valid_o) begin
+          written_q <= written_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign done_o = active_q && written_q == words_q;
+
+  // Look up both rotations of a word
+  logic                       take_valid_q;
+  logic        [ WORDS_W-1:0] take_word_q;
+  iq_t                        take_sample_q[2];
+  logic signed [SAMPLE_W-1:0] take_cos_q   [2];
+  logic signed [SAMPLE_W-1:0] take_sin_q   [2];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_valid_q <= 1'b0;
+    end else begin
+      take_valid_q <= rd_data_valid_i && active_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    take_word_q <= returned_q;
+    take_sample_q[0] <= rd_data_i[31:0];
+    take_sample_q[1] <= rd_data_i[63:32];
+    take_cos_q[0] <= ctr_tables_pkg::rotation_cos(phase_q);
+    take_sin_q[0] <= ctr_tables_pkg::rotation_sin(phase_q);
+    take_cos_q[1] <= ctr_tables_pkg::rotation_cos(phase_q + bin_q);
+    take_sin_q[1] <= ctr_tables_pkg::rotation_sin(phase_q + bin_q);
+  end
+
+  // Rotate each sample by minus its phase
+  iq_t rotated[2];
+
+  for (genvar h = 0; h < 2; h++) begin : g_half
+    logic signed [PRODUCT_W-1:0] i_cos;
+    logic signed [PRODUCT_W-1:0] q_sin;
+    logic signed [PRODUCT_W-1:0] q_cos;
+    logic signed [PRODUCT_W-1:0] i_sin;
+    logic signed [    SUM_W-1:0] sum_i_q;
+    logic signed [    SUM_W-1:0] sum_q_q;
+    logic signed [    SUM_W-1:0] shifted_i;
+    logic signed [    SUM_W-1:0] shifted_q;
+
+    ctr_mult #(
+        .A_W    (SAMPLE_W),
+        .B_W    (SAMPLE_W),
+        .LATENCY(MULT_LATENCY)
+    ) u_i_cos (
+        .clk_i(clk_i),
+        .a_i  (take_sample_q[h].i),
+        .b_i  (take_cos_q[h]),
+        .p_o  (i_cos)
+    );
+
+    ctr_mult #(
+        .A_W    (SAMPLE_W),
+        .B_W    (SAMPLE_W),
+        .LATENCY(MULT_LATENCY)
+    ) u_q_sin (
+        .clk_i(clk_i),
+        .a_i  (take_sample_q[h].q),
+        .b_i  (take_sin_q[h]),
+        .p_o  (q_sin)
+    );
+
+    ctr_mult #(
+        .A_W    (SAMPLE_W),
+        .B_W    (SAMPLE_W),
+        .LATENCY(MULT_LATENCY)
+    ) u_q_cos (
+        .clk_i(clk_i),
+        .a_i  (take_sample_q[h].q),
+        .b_i  (take_cos_q[h]),
+        .p_o  (q_cos)
+    );
+
+    ctr_mult #(
+        .A_W    (SAMPLE_W),
+        .B_W    (SAMPLE_W),
+        .LATENCY(MULT_LATENCY)
+    ) u_i_sin (
+        .clk_i(clk_i),
+        .a_i  (take_sample_q[h].i),
+        .b_i  (take_sin_q[h]),
+        .p_o  (i_sin)
+    );
+
+    // Add the products with the rounding half
+    always_ff @(posedge clk_i) begin
+      sum_i_q <= SUM_W'(i_cos) + SUM_W'(q_sin) + SUM_W'(1 << (ROTATION_SHIFT - 1));
+      sum_q_q <= SUM_W'(q_cos) - SUM_W'(i_sin) + SUM_W'(1 << (ROTATION_SHIFT - 1));
+    end
+
+    // Shift and saturate to the sample width
+    assign shifted_i = sum_i_q >>> ROTATION_SHIFT;
+    assign shifted_q = sum_q_q >>> ROTATION_SHIFT;
+
+    always_ff @(posedge clk_i) begin
+      rotated[h].i <= saturate(shifted_i);
+      rotated[h].q <= saturate(shifted_q);
+    end
+  end
+
+  function automatic logic signed [SAMPLE_W-1:0] saturate(input logic signed [SUM_W-1:0] value);
+    if (value > SUM_W'(2 ** (SAMPLE_W - 1) - 1)) begin
+      return {1'b0, {(SAMPLE_W - 1) {1'b1}}};
+    end
+    if (value < -SUM_W'(2 ** (SAMPLE_W - 1))) begin
+      return {1'b1, {(SAMPLE_W - 1) {1'b0}}};
+    end
+    return value[SAMPLE_W-1:0];
+  endfunction
+
+  // Carry the word index alongside the products
+  logic               pipe_valid_q[PAIR_LATENCY];
+  logic [WORDS_W-1:0] pipe_word_q [PAIR_LATENCY];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned s = 0; s < PAIR_LATENCY; s++) begin
+        pipe_valid_q[s] <= 1'b0;
+      end
+    end else begin
+      pipe_valid_q[0] <= take_valid_q;
+      for (int unsigned s = 1; s < PAIR_LATENCY; s++) begin
+        pipe_valid_q[s] <= pipe_valid_q[s-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    pipe_word_q[0] <= take_word_q;
+    for (int unsigned s = 1; s < PAIR_LATENCY; s++) begin
+      pipe_word_q[s] <= pipe_word_q[s-1];
+    end
+  end
+
+  assign pair_valid_o = pipe_valid_q[PAIR_LATENCY-1];
+  assign pair_index_o = {pipe_word_q[PAIR_LATENCY-1], 1'b0};
+  assign pair_even_o  = rotated[0];
+  assign pair_odd_o   = rotated[1];
+
+  // Check the read stream
+  // The assertions sample rst_ni in their disable clause, which lint takes for a
+  // synchronous use of the asynchronous reset. Waive that warning here only.
+  // verilator lint_off SYNCASYNCNET
+  `CTR_ASSERT_HANDSHAKE(read_request, rd_valid_o, rd_ready_i, rd_addr_o)
+  `CTR_ASSERT(read_return_expected_a, rd_data_valid_i |-> active_q && returned_q < issued_q)
+  `CTR_ASSERT(start_idle_a, start_i |-> !active_q)
+  `CTR_ASSERT_KNOWN(read_valid_known_a, rd_valid_o)
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
