@@ -1,0 +1,426 @@
+// Acquisition engine unit testbench
+
+module ctr_acq_engine_tb;
+  import ctr_pkg::*;
+
+  // Both build parameters are taken, and only the first reaches the engine
+  parameter bit COMBINE_EN = 1'b1;
+  parameter bit CARRIER_PHASE_EN = 1'b1;
+
+  localparam int unsigned READ_LATENCY = 4;
+  localparam int unsigned MAX_JOBS = 16;
+  localparam int unsigned MAP_CELLS = MAP_ROWS * MAP_BINS;
+  localparam int unsigned JOB_BITS = $bits(acq_job_t);
+  localparam int unsigned MAX_DETECTIONS = 32768;
+
+  // Clock and reset
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b0;
+  always #1 clk_i = !clk_i;
+
+  // Engine ports
+  logic        job_valid;
+  logic        job_ready;
+  acq_job_t    job;
+  logic        rd_valid;
+  logic        rd_ready;
+  wmem_addr_t  rd_addr;
+  logic        rd_data_valid;
+  wmem_data_t  rd_data;
+  logic        result_valid;
+  logic        result_ready;
+  acq_result_t result;
+
+  ctr_acq_engine #(
+      .COMBINE_EN(COMBINE_EN)
+  ) u_dut (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .carrier_freq_i (32'd1_600_000_000),
+      .job_valid_i    (job_valid),
+      .job_ready_o    (job_ready),
+      .job_i          (job),
+      .rd_valid_o     (rd_valid),
+      .rd_ready_i     (rd_ready),
+      .rd_addr_o      (rd_addr),
+      .rd_data_valid_i(rd_data_valid),
+      .rd_data_i      (rd_data),
+      .result_valid_o (result_valid),
+      .result_ready_i (result_ready),
+      .result_o       (result)
+  );
+
+  // Test vectors
+  wmem_data_t                  memory          [        WMEM_WORDS];
+  logic        [ JOB_BITS-1:0] job_table       [          MAX_JOBS];
+  logic        [         31:0] expect_map      [MAX_JOBS*MAP_CELLS];
+  int unsigned                 expect_count    [          MAX_JOBS];
+  peak_t       [MAX_PEAKS-1:0] expect_peaks    [          MAX_JOBS];
+  peak_t                       expect_detection[    MAX_DETECTIONS];
+  int unsigned                 first_detection [        MAX_JOBS+1];
+  string                       vectors;
+  int unsigned                 job_count;
+  int unsigned                 job_cycles;
+  int unsigned                 errors = 0;
+  int unsigned                 checks = 0;
+
+  task automatic load_vectors();
+    int fd;
+    int unsigned bits;
+    int unsigned row;
+    int unsigned bin;
+    int unsigned hypothesis;
+    int unsigned value;
+    int unsigned noise;
+    int unsigned count;
+    int unsigned id;
+    string build;
+
+    if (!$value$plusargs("vectors=%s", vectors)) vectors = "build/acq";
+    build = COMBINE_EN ? "c1" : "c0";
+    fd = $fopen({vectors, "/jobs.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/jobs.txt, run gen_vectors.py first", vectors);
+    void'($fscanf(fd, "%d %d %d", job_count, bits, job_cycles));
+    $fclose(fd);
+    if (bits != JOB_BITS) $fatal(1, "job width %0d in the vectors, %0d in ctr_pkg", bits, JOB_BITS);
+
+    $readmemh({vectors, "/wmem.hex"}, memory);
+    $readmemh({vectors, "/jobs.hex"}, job_table, 0, job_count - 1);
+    $readmemh({vectors, "/map_", build, ".hex"}, expect_map, 0, job_count * MAP_CELLS - 1);
+
+    fd = $fopen({vectors, "/expect_", build, ".txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open the expected results");
+    for (int j = 0; j < job_count; j++) begin
+      void'($fscanf(fd, "%h", expect_count[j]));
+      for (int p = 0; p < MAX_PEAKS; p++) begin
+        void'($fscanf(fd, "%h %h %h %h %h", row, bin, hypothesis, value, noise));
+        expect_peaks[j][p].row = 6'(row);
+        expect_peaks[j][p].bin = 8'(bin);
+        expect_peaks[j][p].hypothesis = 5'(hypothesis);
+        expect_peaks[j][p].value = value;
+        expect_peaks[j][p].noise = noise;
+      end
+    end
+    $fclose(fd);
+
+    fd = $fopen({vectors, "/detections_", build, ".txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open the expected detections");
+    void'($fscanf(fd, "%h", count));
+    if (count > MAX_DETECTIONS) $fatal(1, "%0d detections, room for %0d", count, MAX_DETECTIONS);
+    for (int j = 0; j <= MAX_JOBS; j++) first_detection[j] = count;
+    for (int d = 0; d < count; d++) begin
+      void'($fscanf(fd, "%h %h %h %h %h", id, row, bin, value, noise));
+      if (first_detection[id] == count) first_detection[id] = d;
+      expect_detection[d].row = 6'(row);
+      expect_detection[d].bin = 8'(bin);
+      expect_detection[d].hypothesis = 5'd8;
+      expect_detection[d].value = value;
+      expect_detection[d].noise = noise;
+    end
+    $fclose(fd);
+    for (int j = MAX_JOBS - 1; j >= 0; j--) begin
+      if (first_detection[j] > first_detection[j+1]) first_detection[j] = first_detection[j+1];
+    end
+    $display("tb: %0d jobs loaded for build %s, %0d cycles a job", job_count, build, job_cycles);
+  endtask
+
+  // Window memory model with random ready and fixed read latency
+  int unsigned stall_percent = 0;
+  logic        pipe_valid_q      [READ_LATENCY];
+  wmem_addr_t  pipe_addr_q       [READ_LATENCY];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_ready <= 1'b0;
+      for (int k = 0; k < READ_LATENCY; k++) begin
+        pipe_valid_q[k] <= 1'b0;
+      end
+    end else begin
+      rd_ready <= stall_percent == 0 || $urandom_range(99) >= stall_percent;
+      pipe_valid_q[0] <= rd_valid && rd_ready;
+      pipe_addr_q[0] <= rd_addr;
+      for (int k = 1; k < READ_LATENCY; k++) begin
+        pipe_valid_q[k] <= pipe_valid_q[k-1];
+        pipe_addr_q[k]  <= pipe_addr_q[k-1];
+      end
+    end
+  end
+
+  assign rd_data_valid = pipe_valid_q[READ_LATENCY-1];
+  assign rd_data = rd_data_valid ? memory[pipe_addr_q[READ_LATENCY-1]] : 'x;
+
+  // Cycle counter
+  longint unsigned cycle = 0;
+  always @(posedge clk_i) cycle <= cycle + 1;
+
+  // Jobs in submission order, and the one running
+  int unsigned     submitted             [$];
+  int unsigned     running               [$];
+  int              current = -1;
+  int unsigned     current_start = 0;
+  int unsigned     running_start         [$];
+  int unsigned     seen_detections       [int unsigned];
+  int unsigned     next_detection = 0;
+  int unsigned     detections = 0;
+  int unsigned     detection_errors = 0;
+  longint unsigned start_cycle           [$];
+  longint unsigned last_result_cycle = 0;
+  int unsigned     results = 0;
+  bit              check_spacing = 1'b0;
+
+  task automatic fail(string message);
+    errors++;
+    $error("tb: %s", message);
+  endtask
+
+  // Follow the engine's job starts
+  always @(posedge clk_i) begin
+    if (rst_ni && u_dut.start) begin
+      if (submitted.size() == 0) begin
+        fail("engine started a job that was never submitted");
+      end else begin
+        current = int'(submitted.pop_front());
+        current_start++;
+        next_detection = first_detection[current];
+        seen_detections[current_start] = 0;
+        running.push_back(current);
+        running_start.push_back(current_start);
+        start_cycle.push_back(cycle);
+      end
+    end
+  end
+
+  // Compare every map cell
+  int unsigned map_cells = 0;
+  int unsigned map_errors = 0;
+
+  int unsigned map_index;
+
+  assign map_index = current * MAP_CELLS + u_dut.g_map[0].u_map.cell_row_o * MAP_BINS +
+      u_dut.g_map[0].u_map.cell_bin_o;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && u_dut.g_map[0].u_map.cell_valid_o) begin
+      map_cells++;
+      if (u_dut.g_map[0].u_map.cell_value_o !== expect_map[map_index]) begin
+        map_errors++;
+        if (map_errors <= 10) begin
+          fail($sformatf(
+               "job %0d cell row %0d bin %0d: %0h, expected %0h",
+               current,
+               u_dut.g_map[0].u_map.cell_row_o,
+               u_dut.g_map[0].u_map.cell_bin_o,
+               u_dut.g_map[0].u_map.cell_value_o,
+               expect_map[map_index]
+               ));
+        end
+      end
+    end
+  end
+
+  // Compare every detection, in scan order
+  always @(posedge clk_i) begin
+    if (rst_ni && u_dut.u_cfar.det_valid_o) begin
+      detections++;
+      if (next_detection >= first_detection[current+1] ||
+          u_dut.u_cfar.det_o !== expect_detection[next_detection]) begin
+        detection_errors++;
+        if (detection_errors <= 10) begin
+          fail($sformatf(
+               "job %0d detection row %0d bin %0d value %0h noise %0h, expected %0s",
+               current,
+               u_dut.u_cfar.det_o.row,
+               u_dut.u_cfar.det_o.bin,
+               u_dut.u_cfar.det_o.value,
+               u_dut.u_cfar.det_o.noise,
+               next_detection >= first_detection[current+1] ? "none" : $sformatf(
+                   "row %0d bin %0d value %0h noise %0h",
+                   expect_detection[next_detection].row,
+                   expect_detection[next_detection].bin,
+                   expect_detection[next_detection].value,
+                   expect_detection[next_detection].noise
+               )
+               ));
+        end
+      end
+      next_detection++;
+      seen_detections[current_start]++;
+    end
+  end
+
+  // Time each result from its start, and back-to-back results from each other
+  logic result_valid_q = 1'b0;
+  int unsigned timed = 0;
+
+  always @(posedge clk_i) begin
+    result_valid_q <= rst_ni && result_valid;
+    if (rst_ni && result_valid && !result_valid_q) begin
+      if (start_cycle.size() == 0) begin
+        fail("result without a started job");
+      end else if (cycle - start_cycle[0] != job_cycles + 1) begin
+        fail($sformatf(
+             "result %0d cycles after its start pulse, expected %0d",
+             cycle - start_cycle[0],
+             job_cycles + 1
+             ));
+      end
+      if (check_spacing && last_result_cycle != 0 && cycle - last_result_cycle != job_cycles) begin
+        fail($sformatf(
+             "results %0d cycles apart, expected %0d", cycle - last_result_cycle, job_cycles));
+      end
+      timed++;
+      last_result_cycle = cycle;
+    end
+
+    // Check results as they are taken
+    if (rst_ni && result_valid && result_ready) begin
+      automatic int unsigned id = running.pop_front();
+      automatic int unsigned errors_before = errors;
+      automatic int unsigned seen = seen_detections[running_start.pop_front()];
+      void'(start_cycle.pop_front());
+      if (result.job !== acq_job_t'(job_table[id])) fail($sformatf("job %0d: job not echoed", id));
+      if (result.count !== 4'(expect_count[id])) begin
+        fail($sformatf("job %0d: count %0d, expected %0d", id, result.count, expect_count[id]));
+      end
+      for (int p = 0; p < MAX_PEAKS; p++) begin
+        if (result.peaks[p] !== expect_peaks[id][p]) begin
+          fail($sformatf(
+               {
+                 "job %0d peak %0d: row %0d bin %0d value %0h noise %0h, ",
+                 "expected row %0d bin %0d value %0h noise %0h"
+               },
+               id,
+               p,
+               result.peaks[p].row,
+               result.peaks[p].bin,
+               result.peaks[p].value,
+               result.peaks[p].noise,
+               expect_peaks[id][p].row,
+               expect_peaks[id][p].bin,
+               expect_peaks[id][p].value,
+               expect_peaks[id][p].noise
+               ));
+        end
+      end
+      if (seen != first_detection[id+1] - first_detection[id]) begin
+        fail($sformatf(
+             "job %0d: %0d detections, expected %0d",
+             id,
+             seen,
+             first_detection[id+1] - first_detection[id]
+             ));
+      end
+      if (result.cycles !== 20'(job_cycles)) begin
+        fail($sformatf("job %0d: cycles %0d", id, result.cycles));
+      end
+      if (errors == errors_before) checks++;
+      results++;
+      $display("tb: cycle %0d job %0d done, %0d peaks, top row %0d bin %0d", cycle, id,
+               result.count, result.peaks[0].row, result.peaks[0].bin);
+    end
+  end
+
+  // Drive one job, changing inputs on the falling edge to stay clear of the sampling edge
+  task automatic submit(int unsigned id, bit at_once = 1'b0);
+    if (!at_once) @(negedge clk_i);
+    job_valid = 1'b1;
+    job = acq_job_t'(job_table[id]);
+    while (!job_ready) @(negedge clk_i);
+    submitted.push_back(id);
+    @(negedge clk_i);
+    job_valid = 1'b0;
+    job = 'x;
+  endtask
+
+  task automatic wait_idle();
+    while (submitted.size() != 0 || running.size() != 0) @(posedge clk_i);
+    repeat (4) @(posedge clk_i);
+  endtask
+
+  task automatic reset_engine(int unsigned cycles);
+    @(negedge clk_i);
+    rst_ni = 1'b0;
+    repeat (cycles) @(negedge clk_i);
+    submitted.delete();
+    running.delete();
+    running_start.delete();
+    start_cycle.delete();
+    current = -1;
+    last_result_cycle = 0;
+    rst_ni = 1'b1;
+  endtask
+
+  // Random result stalls when asked for
+  int unsigned result_stall_percent = 0;
+
+  always @(posedge clk_i) begin
+    result_ready <= result_stall_percent == 0 || $urandom_range(99) >= result_stall_percent;
+  end
+
+  initial begin
+    job_valid = 1'b0;
+    job = 'x;
+    result_ready = 1'b1;
+    load_vectors();
+    repeat (3) @(negedge clk_i);
+    rst_ni = 1'b1;
+
+    // Back-to-back jobs, no stalls, spacing checked
+    $display("tb: back-to-back jobs");
+    check_spacing = 1'b1;
+    for (int j = 0; j < job_count; j++) submit(j);
+    wait_idle();
+    check_spacing = 1'b0;
+    if (timed != job_count) fail($sformatf("%0d of %0d results timed", timed, job_count));
+
+    // Read and result backpressure
+    $display("tb: read and result backpressure");
+    stall_percent = 70;
+    result_stall_percent = 60;
+    submit(1);
+    submit(3);
+    submit(6);
+    wait_idle();
+    stall_percent = 0;
+    result_stall_percent = 0;
+
+    // Reset during a load, during a run and with a result waiting
+    $display("tb: reset in mid-job");
+    stall_percent = 50;
+    submit(0);
+    repeat (60) @(posedge clk_i);
+    reset_engine(3);
+    submit(2);
+    submit(4);
+    while (!(u_dut.run_q && u_dut.cycle_q == 15'd9000)) @(posedge clk_i);
+    reset_engine(2);
+    result_stall_percent = 100;
+    submit(5);
+    while (!result_valid) @(posedge clk_i);
+    repeat (20) @(posedge clk_i);
+    reset_engine(1);
+    result_stall_percent = 0;
+    stall_percent = 0;
+
+    // A job in the first cycle after reset
+    $display("tb: job in the first cycle after reset");
+    reset_engine(1);
+    if (!job_ready) fail("job not ready in the first cycle after reset");
+    submit(1, 1'b1);
+    wait_idle();
+
+    if (map_cells == 0) fail("no map cells seen");
+    $display("tb: %0d map cells compared, %0d wrong", map_cells, map_errors);
+    $display("tb: %0d detections compared, %0d wrong", detections, detection_errors);
+    $display("tb: %0d passed, %0d failed", checks, errors);
+    if (errors != 0) $error("tb: FAILED");
+    $finish;
+  end
+
+  // Give up on a hang
+  initial begin
+    #(2 * 400_000);
+    $fatal(1, "tb: time-out");
+  end
+
+endmodule

@@ -1,0 +1,112 @@
+// FFT delay-feedback butterfly
+
+`include "ctr_assert.svh"
+
+module ctr_fft_bf #(
+    parameter int unsigned IN_W = 17,
+    parameter int unsigned DELAY = 8,
+    parameter bit ROTATE = 1'b0
+) (
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic                   valid_i,
+    input  logic signed [IN_W-1:0] re_i,
+    input  logic signed [IN_W-1:0] im_i,
+    output logic                   valid_o,
+    output logic signed [  IN_W:0] re_o,
+    output logic signed [  IN_W:0] im_o
+);
+
+  localparam int unsigned OUT_W = IN_W + 1;
+  localparam int unsigned HALF_BIT = $clog2(DELAY);
+
+  // Count the frame position
+  logic [3:0] position_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      position_q <= '0;
+    end else if (valid_i) begin
+      position_q <= position_q + 4'd1;
+    end
+  end
+
+  // Mark the second element of a pair and the -j quarter
+  logic second;
+  logic rotate;
+
+  assign second = valid_i && position_q[HALF_BIT];
+  if (ROTATE) begin : g_rotate
+    assign rotate = position_q[HALF_BIT+1];
+  end else begin : g_plain
+    assign rotate = 1'b0;
+  end
+
+  // Hold the first elements and the differences
+  logic signed [OUT_W-1:0] delay_re_q[DELAY];
+  logic signed [OUT_W-1:0] delay_im_q[DELAY];
+  logic signed [OUT_W-1:0] head_re;
+  logic signed [OUT_W-1:0] head_im;
+  logic signed [OUT_W-1:0] in_re;
+  logic signed [OUT_W-1:0] in_im;
+  logic signed [OUT_W-1:0] sum_re;
+  logic signed [OUT_W-1:0] sum_im;
+  logic signed [OUT_W-1:0] diff_re;
+  logic signed [OUT_W-1:0] diff_im;
+
+  assign head_re = delay_re_q[DELAY-1];
+  assign head_im = delay_im_q[DELAY-1];
+  assign in_re   = OUT_W'(re_i);
+  assign in_im   = OUT_W'(im_i);
+
+  // Add the second element, times -j where the frame asks for it
+  always_comb begin
+    if (rotate) begin
+      sum_re  = head_re + in_im;
+      sum_im  = head_im - in_re;
+      diff_re = head_re - in_im;
+      diff_im = head_im + in_re;
+    end else begin
+      sum_re  = head_re + in_re;
+      sum_im  = head_im + in_im;
+      diff_re = head_re - in_re;
+      diff_im = head_im - in_im;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    delay_re_q[0] <= second ? diff_re : in_re;
+    delay_im_q[0] <= second ? diff_im : in_im;
+    for (int i = 1; i < DELAY; i++) begin
+      delay_re_q[i] <= delay_re_q[i-1];
+      delay_im_q[i] <= delay_im_q[i-1];
+    end
+  end
+
+  // Output sums, then the stored differences
+  always_ff @(posedge clk_i) begin
+    re_o <= second ? sum_re : head_re;
+    im_o <= second ? sum_im : head_im;
+  end
+
+  // Delay the valid with the data
+  logic [DELAY:0] valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[DELAY-1:0], valid_i};
+    end
+  end
+
+  assign valid_o = valid_q[DELAY];
+
+  // The assertions sample rst_ni in their disable clause, which lint takes
+  // for a synchronous use of the asynchronous reset. Waive it here only.
+  // verilator lint_off SYNCASYNCNET
+  // Check that frames arrive whole
+  `CTR_ASSERT(frame_whole, position_q != 4'd0 |-> valid_i)
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
