@@ -168,7 +168,7 @@ Management page
    * - ``0x014``
      - ``IRQ_ENABLE``
      - RW
-     - Enable of each ``IRQ_STATUS`` bit
+     - Enable of each ``IRQ_STATUS`` bit. Reset 0.
    * - ``0x018``
      - ``SAMPLE_COUNT_LO``
      - RO
@@ -207,11 +207,11 @@ Management page
    * - ``0x100 + 16c``
      - ``RING_BASE_LO[c]``
      - RW
-     - Ring base [31:0], 32-byte aligned ([4:0] read zero)
+     - Ring base [31:0], 32-byte aligned ([4:0] read zero). Reset 0.
    * - ``0x104 + 16c``
      - ``RING_BASE_HI[c]``
      - RW
-     - [7:0] ring base [39:32]
+     - [7:0] ring base [39:32]. Reset 0.
    * - ``0x108 + 16c``
      - ``RING_SIZE[c]``
      - RW
@@ -224,6 +224,21 @@ Management page
      - ``OWNER[n]``
      - RW
      - [1:0] client that owns channel *n*, 0 to 23. Reset 0.
+
+The PPS input passes a two-flop synchronizer. The latch holds the sample
+counter and the cycle within the sample as they were in the clock cycle that
+ends with the edge at which the synchronizer's first flop samples ``pps_i``
+high. So the synchronizer delay is removed and the latched time lies within
+one cycle after the true edge. The cycle within the sample is the number of
+cycles since the sample counter last advanced, 0 in the cycle in which it
+advances, and it stops at 15 while the stream pauses. With a steady stream
+the latched count × 16 plus the cycle therefore advances by exactly one per
+clock cycle. Reading
+``PPS_LO`` holds ``PPS_HI`` for the next read, so a new PPS between the two
+reads cannot mix two latches. A PPS that is already high when reset ends is
+not latched until it has been low. ``IRQ_STATUS[0]`` is set in the cycle
+after the latch changes, and ``IRQ_STATUS[1]`` and ``INPUT_STATUS[0]`` are
+set in every cycle in which the ingest FIFO holds off the stream.
 
 The sum of ``BUF_QUOTA`` may not exceed 64 and the sum of ``SLOT_QUOTA`` may
 not exceed 8. With the ramp combine built, a non-zero ``BUF_QUOTA`` is at
@@ -252,17 +267,22 @@ Offsets are from the page base ``0x1000 * (c + 1)``.
    * - ``0x004``
      - ``RING_TAIL``
      - RW
-     - Records consumed by software. A write that would make the
-       occupancy ``HEAD - TAIL`` negative or larger than the ring is refused.
+     - Records consumed by software. Reset 0. A write is refused unless the
+       new value lies between the present ``TAIL`` and ``HEAD``, counted
+       modulo 2\ :sup:`32` (``new - TAIL`` at most ``HEAD - TAIL``), so the
+       occupancy ``HEAD - TAIL`` never becomes negative or larger than the
+       ring.
    * - ``0x008``
      - ``RING_CTRL``
      - RW
-     - [0] enable. Enabling clears ``HEAD`` and ``TAIL`` and restarts a ring
-       stopped by a bus error.
+     - [0] enable. Reset 0. Enabling clears ``HEAD`` and ``TAIL`` and
+       restarts a ring stopped by a bus error. A write that enables a
+       disabled ring is refused until the ring reports idle.
    * - ``0x00C``
      - ``RING_STATUS``
      - RO
      - [0] enabled, [1] idle, [2] stopped by a bus error, [3] full
+       (``HEAD - TAIL`` equals the ring size)
    * - ``0x010``
      - ``IRQ_STATUS``
      - RW1C
@@ -271,7 +291,7 @@ Offsets are from the page base ``0x1000 * (c + 1)``.
    * - ``0x014``
      - ``IRQ_ENABLE``
      - RW
-     - Enable of each ``IRQ_STATUS`` bit
+     - Enable of each ``IRQ_STATUS`` bit. Reset 0.
    * - ``0x018``
      - ``IRQ_THRESHOLD``
      - RW
@@ -280,7 +300,7 @@ Offsets are from the page base ``0x1000 * (c + 1)``.
      - ``IRQ_TIMEOUT``
      - RW
      - Input samples that a non-zero occupancy may wait before bit 1 is
-       set. 0 disables the timeout.
+       set. 0 disables the timeout. Reset 0.
    * - ``0x020``
      - ``DROP_COUNT``
      - RO
@@ -288,7 +308,7 @@ Offsets are from the page base ``0x1000 * (c + 1)``.
    * - ``0x024``
      - ``ERROR_COUNT``
      - RO
-     - Bus errors on this client's ring since reset
+     - SLVERR and DECERR responses on this client's ring since reset
    * - ``0x040``
      - ``ACQ_STATUS``
      - RO
@@ -313,7 +333,8 @@ Offsets are from the page base ``0x1000 * (c + 1)``.
      - Registers of channel *n*, below. Only the owner of channel *n* may
        access them.
 
-A read of ``ACQ_STATUS`` clears its valid bit.
+A read of ``ACQ_STATUS`` clears its valid bit. Every acquisition register
+reads zero after reset, and a new result replaces the whole set.
 
 Channel registers
 ~~~~~~~~~~~~~~~~~
@@ -332,7 +353,7 @@ Offsets are from the channel window ``0x400 + 64 * n`` of the owner's page.
      - ``CTRL``
      - RW
      - [0] enable, [1] warm start. Writing enable from 0 to 1 starts the
-       channel, from 1 to 0 stops it and aborts its armed window.
+       channel, from 1 to 0 stops it and aborts its armed window. Reset 0.
    * - ``0x04``
      - ``STATUS``
      - RO
@@ -341,72 +362,84 @@ Offsets are from the channel window ``0x400 + 64 * n`` of the owner's page.
    * - ``0x08``
      - ``PREAMBLE_LO``
      - RW
-     - Preamble symbols 31 to 0, symbol *i* in bit *i*, 1 for +1 and 0 for -1
+     - Preamble symbols 31 to 0, symbol *i* in bit *i*, 1 for +1 and 0 for
+       -1. Reset 0.
    * - ``0x0C``
      - ``PREAMBLE_HI``
      - RW
-     - Preamble symbols 63 to 32
+     - Preamble symbols 63 to 32. Reset 0.
    * - ``0x10``
      - ``FORMAT``
      - RW
      - [6:0] preamble length in symbols, 32 to 64; [16:8] decimation *R*,
-       64 to 256; [30:24] offsets per window, 3 to 64
+       64 to 256; [30:24] offsets per window, 3 to 64. Reset ``0x40004020``
+       (32 symbols, *R* = 64, 64 offsets).
    * - ``0x14``
      - ``PERIOD``
      - RW
-     - Burst period in input samples
+     - Burst period in input samples. Reset 281,250 (10 ms).
    * - ``0x18``
      - ``START_LO``
      - RW
-     - Predicted preamble start of the first window [31:0]
+     - Predicted preamble start of the first window [31:0]. Reset 0.
    * - ``0x1C``
      - ``START_HI``
      - RW
-     - [15:0] predicted preamble start [47:32]
+     - [15:0] predicted preamble start [47:32]. Reset 0.
    * - ``0x20``
      - ``CENTRE_FREQ``
      - RW
      - Search centre as a signed NCO frequency word (28.125 MHz / 2\ :sup:`32`
-       per LSB)
+       per LSB). Reset 0.
    * - ``0x24``
      - ``CENTRE_RATE``
      - RW
      - Rate centre as a signed NCO rate word (2\ :sup:`-32` of a frequency LSB
-       per input sample)
+       per input sample). Reset 0.
    * - ``0x28``
      - ``ACQ``
      - RW
      - [2:0] bursts per job, 1 to 4 (1 without the ramp combine); [12:8]
        hypotheses, 1 to 17; [18:16] peaks verified, 0 to 4; [22:20] CFAR
-       guard cells; [26:24] CFAR reference cells, log2
+       guard cells; [26:24] CFAR reference cells, log2. Reset ``0x03210101``
+       (1 burst, 1 hypothesis, 1 peak, guard 2, 8 reference cells).
    * - ``0x2C``
      - ``CFAR_THRESHOLD``
      - RW
-     - [15:0] CFAR threshold factor
+     - [15:0] CFAR threshold factor. Reset ``0x6000`` (6.0).
    * - ``0x30``
      - ``LOCK``
      - RW
      - [15:0] lock threshold C/N0 in dB-Hz, 8.8; [19:16] consecutive misses
-       before loss of lock, 1 to 15
+       before loss of lock, 1 to 15. Reset ``0x41E00`` (30 dB-Hz, 4
+       misses).
    * - ``0x34``
      - ``GAIN_TIME``
      - RW
-     - [15:0] time gain of the predictor
+     - [15:0] time gain of the predictor. Reset ``0x4000``.
    * - ``0x38``
      - ``GAIN_FREQ``
      - RW
-     - [15:0] frequency gain of the predictor
+     - [15:0] frequency gain of the predictor. Reset ``0x4000``.
    * - ``0x3C``
      - ``GAIN_RATE``
      - RW
-     - [15:0] rate gain of the predictor
+     - [15:0] rate gain of the predictor. Reset ``0x1000``.
 
 Every channel register except ``CTRL`` and ``STATUS`` has a shadow and an
 active copy. A write goes to the shadow. The shadow becomes active at once
 while the channel is not busy, and otherwise at the channel's next update
 epoch, after the record of the window that was open when it was written. So a
 window always completes with the settings it opened with. A read returns the
-shadow. A value out of its range is refused.
+shadow. A value out of its range is refused. Bits that no field uses are
+ignored on writes and read as zero.
+
+``STATUS[9]`` (``cfg_pending``) is high from the cycle after a write that
+found the channel busy until the shadow becomes active. The shadow becomes
+active in the cycle after the tracking bank's configuration epoch for the
+channel (``cfg_epoch_valid``), or in the cycle after the channel stops being
+busy, whichever comes first. ``CTRL`` has no shadow and applies in the cycle
+after the write.
 
 Records
 -------
@@ -471,21 +504,30 @@ Rings and the DMA
 
 Each client has a ring of 2\ :sup:`size` records at its base, a record
 queue of 24 records, and a write ID equal to its number. The DMA serves the
-four queues round robin, one burst at a time, with at most 4 outstanding
-bursts per client. ``awlen`` is 3, ``awsize`` 3, ``awburst`` INCR,
+four queues round robin, starting with the client after the one served last,
+one burst at a time, with at most 4 outstanding bursts per client. A record
+leaves its queue in the cycle its burst is chosen, two cycles before the
+burst's address is offered, and is outstanding from then until its response.
+The next burst is chosen once the previous burst's address and last data beat
+have been accepted. ``awlen`` is 3, ``awsize`` 3, ``awburst`` INCR,
 ``awcache`` 0 and ``awprot`` 0. Write data follows address order. ``HEAD``
 advances by one for each OKAY response, in issue order. Responses of one
 client return in order because they share one ID.
 
 A record is dropped and counted in its client's ``DROP_COUNT`` when, at the
 cycle it leaves the tracking bank, its client's ring is disabled or stopped,
-or the ring's occupancy counting queued and outstanding records equals the
-ring size, or the client's queue is full. The DMA never holds up the
+or the ring's occupancy counting queued and outstanding records (the records
+accepted since the ring was enabled, less ``TAIL``) equals the ring size, or
+the client's queue is full. The DMA never holds up the
 tracking bank, so one client's ring can never delay another client's records.
-A SLVERR or DECERR response stops the client's ring, sets ``RING_STATUS[2]``
-and the bus-error interrupt, and counts the queued records and the records
-still outstanding behind it as dropped. ``HEAD`` does not advance for the
-failed burst. The other rings carry on.
+A SLVERR or DECERR response stops the client's ring and sets
+``RING_STATUS[2]`` and the bus-error interrupt. In that cycle the record of
+the failed burst, the records still outstanding behind it, the queued records
+and a record arriving for the client are all counted as dropped. ``HEAD``
+advances neither for the failed burst nor for any later response of the
+stopped ring, whatever its code. ``ERROR_COUNT`` counts every SLVERR and
+DECERR response. To restart the ring, you disable it, wait until it reports
+idle and enable it again. The other rings carry on.
 
 No record of a ring whose occupancy stays below its size is lost while every
 B response of that client returns within 24 burst periods, that is within
@@ -505,7 +547,34 @@ Interrupts
 ``irq_client_o[c]`` is high while any enabled bit of client *c*'s
 ``IRQ_STATUS`` is set, and ``irq_mgmt_o`` likewise for the management page.
 A status bit is set by its event and cleared by writing 1. When an event and
-a clearing write meet in one cycle, the bit stays set.
+a clearing write meet in one cycle, the bit stays set. The events of a client
+page are these.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Bit
+     - Set in the cycle after
+   * - 0
+     - Any cycle in which the ring is enabled and ``HEAD - TAIL`` is at least
+       ``IRQ_THRESHOLD``. The occupancy is sampled one cycle late, so the bit
+       is set again after a clearing write while the ring stays that full.
+   * - 1
+     - The input sample in which the occupancy has been non-zero for
+       ``IRQ_TIMEOUT`` consecutive input samples. The count restarts at zero
+       on every accepted ``RING_TAIL``, ``RING_CTRL`` or ``IRQ_TIMEOUT`` write
+       and whenever the
+       occupancy is zero or the ring is disabled, and the bit is set once per
+       wait.
+   * - 2
+     - A change of ``DROP_COUNT``
+   * - 3
+     - A change of ``ERROR_COUNT``
+   * - 4
+     - An acquisition result for the client
+   * - 5
+     - A loss of lock of a channel that the client owns at that cycle
 
 Conflicts on one resource
 -------------------------
@@ -535,3 +604,15 @@ Conflicts on one resource
      - Refused with ``PSLVERR``
    * - A full ring
      - Only its own client's records are dropped and counted
+   * - A channel register write in the cycle of that channel's
+       configuration epoch, with nothing pending
+     - The write goes to the shadow and waits for the next epoch, or until
+       the channel is not busy
+   * - A read of ``ACQ_STATUS`` and a new acquisition result of the same
+       client in one cycle
+     - The read returns the old result, and the valid bit stays set for the
+       new one
+   * - A read of ``PPS_LO`` and a new PPS latch in one cycle
+     - The read returns the old latch and holds its high word
+   * - A bus error response and a record of the same client in one cycle
+     - The record is dropped and counted

@@ -1,0 +1,174 @@
+// DMA ring bookkeeping of one client
+
+`include "ctr_assert.svh"
+
+module ctr_dma_ring
+  import ctr_pkg::*;
+#(
+    localparam int unsigned QUEUE_PTR_W  = $clog2(RECORD_QUEUE_DEPTH),
+    localparam int unsigned RING_INDEX_W = RING_SIZE_LOG2_MAX
+) (
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            enable_i,
+    input  logic         [             4:0] size_log2_i,
+    input  logic         [            31:0] tail_i,
+    input  logic                            push_i,
+    output logic                            accept_o,
+    output logic         [ QUEUE_PTR_W-1:0] write_ptr_o,
+    output logic         [ QUEUE_PTR_W-1:0] read_ptr_o,
+    output logic                            eligible_o,
+    input  logic                            issue_i,
+    output logic         [RING_INDEX_W-1:0] issue_index_o,
+    input  logic                            response_i,
+    input  logic                            response_error_i,
+    output ring_status_t                    status_o
+);
+
+  localparam int unsigned QUEUE_COUNT_W = $clog2(RECORD_QUEUE_DEPTH + 1);
+  localparam int unsigned OUTSTANDING_W = $clog2(MAX_OUTSTANDING + 1);
+  localparam int unsigned OCCUPANCY_W = RING_SIZE_LOG2_MAX + 1;
+  localparam logic [QUEUE_PTR_W-1:0] LAST_ENTRY = QUEUE_PTR_W'(RECORD_QUEUE_DEPTH - 1);
+  localparam logic [QUEUE_COUNT_W-1:0] QUEUE_FULL = QUEUE_COUNT_W'(RECORD_QUEUE_DEPTH);
+  localparam logic [OUTSTANDING_W-1:0] OUTSTANDING_FULL = OUTSTANDING_W'(MAX_OUTSTANDING);
+
+  logic [QUEUE_PTR_W-1:0] write_ptr_q;
+  logic [QUEUE_PTR_W-1:0] read_ptr_q;
+  logic [QUEUE_COUNT_W-1:0] queued_q;
+  logic [OUTSTANDING_W-1:0] outstanding_q;
+  logic [31:0] head_q;
+  logic [31:0] reserved_q;
+  logic [31:0] drops_q;
+  logic [31:0] errors_q;
+  logic stopped_q;
+  logic enable_q;
+
+  logic enable_rise;
+  logic error_now;
+  logic ring_full;
+  logic drop_push;
+  logic flush;
+  logic [OCCUPANCY_W-1:0] occupancy;
+  logic [OCCUPANCY_W-1:0] ring_size;
+  logic [5:0] drop_add;
+
+  // Occupancy counting queued and outstanding records
+  // The true occupancy never exceeds the ring size plus the queue and the
+  // outstanding bursts, so the low bits of the counters give it exactly.
+  assign occupancy = reserved_q[OCCUPANCY_W-1:0] - tail_i[OCCUPANCY_W-1:0];
+  assign ring_size = OCCUPANCY_W'(1) << size_log2_i;
+  assign ring_full = (occupancy >= ring_size) && !enable_rise;
+
+  // Decide on the arriving record
+  assign enable_rise = enable_i && !enable_q;
+  assign error_now = response_i && response_error_i && !stopped_q;
+  assign flush = !enable_i || error_now;
+  assign drop_push = push_i && (flush || stopped_q || queued_q == QUEUE_FULL || ring_full);
+  assign accept_o = push_i && !drop_push;
+
+  assign eligible_o = enable_i && !stopped_q && !error_now &&
+      queued_q != '0 && outstanding_q != OUTSTANDING_FULL;
+
+  // Count the records lost this cycle
+  always_comb begin
+    drop_add = 6'(drop_push);
+    if (flush) begin
+      drop_add = drop_add + 6'(queued_q);
+    end
+    if (error_now) begin
+      drop_add = drop_add + 6'(outstanding_q);
+    end
+  end
+
+  // Advance queue pointers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_ptr_q <= '0;
+      read_ptr_q <= '0;
+      queued_q <= '0;
+    end else begin
+      if (accept_o) begin
+        write_ptr_q <= (write_ptr_q == LAST_ENTRY) ? '0 : write_ptr_q + 1'b1;
+      end
+      if (flush) begin
+        read_ptr_q <= write_ptr_q;
+        queued_q   <= '0;
+      end else begin
+        if (issue_i) begin
+          read_ptr_q <= (read_ptr_q == LAST_ENTRY) ? '0 : read_ptr_q + 1'b1;
+        end
+        queued_q <= queued_q + QUEUE_COUNT_W'(accept_o) - QUEUE_COUNT_W'(issue_i);
+      end
+    end
+  end
+
+  // Track bursts and ring pointers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outstanding_q <= '0;
+      head_q <= '0;
+      reserved_q <= '0;
+      stopped_q <= 1'b0;
+      enable_q <= 1'b0;
+    end else begin
+      enable_q <= enable_i;
+      outstanding_q <= outstanding_q + OUTSTANDING_W'(issue_i) - OUTSTANDING_W'(response_i);
+      if (enable_rise) begin
+        head_q <= '0;
+        reserved_q <= 32'(accept_o);
+        stopped_q <= 1'b0;
+      end else begin
+        if (response_i && !response_error_i && !stopped_q) begin
+          head_q <= head_q + 1'b1;
+        end
+        if (accept_o) begin
+          reserved_q <= reserved_q + 1'b1;
+        end
+        if (error_now) begin
+          stopped_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Count drops and bus errors
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drops_q  <= '0;
+      errors_q <= '0;
+    end else begin
+      drops_q <= drops_q + 32'(drop_add);
+      if (response_i && response_error_i) begin
+        errors_q <= errors_q + 1'b1;
+      end
+    end
+  end
+
+  assign write_ptr_o = write_ptr_q;
+  assign read_ptr_o = read_ptr_q;
+  assign issue_index_o = RING_INDEX_W'(head_q) + RING_INDEX_W'(outstanding_q);
+
+  always_comb begin
+    status_o = '0;
+    status_o.head = head_q;
+    status_o.drops = drops_q;
+    status_o.errors = errors_q;
+    status_o.idle = !enable_i && queued_q == '0 && outstanding_q == '0;
+    status_o.stopped = stopped_q;
+  end
+
+  // Check the queue and burst counts
+  // verilator lint_off SYNCASYNCNET
+  `CTR_ASSERT(IssueEligible, issue_i |-> eligible_o)
+  `CTR_ASSERT(QueueBound, queued_q <= QUEUE_FULL)
+  `CTR_ASSERT(OutstandingBound, outstanding_q <= OUTSTANDING_FULL)
+  `CTR_ASSERT(ResponseExpected, response_i |-> outstanding_q != '0)
+  `CTR_ASSERT(HeadWithinRing,
+              enable_i && enable_q && !stopped_q |-> (head_q - tail_i) <= (32'(1) << size_log2_i))
+  `CTR_ASSERT(
+      ReservedCoversHead,
+      enable_i && enable_q && !stopped_q |-> reserved_q - head_q == 32'(queued_q) + 32'(outstanding_q))
+  `CTR_ASSERT_KNOWN(StatusKnown, status_o)
+  // verilator lint_on SYNCASYNCNET
+
+endmodule

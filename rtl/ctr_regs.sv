@@ -1,0 +1,740 @@
+// Register pages
+
+`include "ctr_assert.svh"
+
+module ctr_regs
+  import ctr_pkg::*;
+#(
+    parameter bit COMBINE_EN = 1'b1,
+    parameter bit CARRIER_PHASE_EN = 1'b1
+) (
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  logic                                 psel_i,
+    input  logic                                 penable_i,
+    input  logic                                 pwrite_i,
+    input  logic         [  APB_ADDR_W-1:0]      paddr_i,
+    input  logic         [  APB_DATA_W-1:0]      pwdata_i,
+    input  logic         [             3:0]      pstrb_i,
+    input  logic         [             2:0]      pprot_i,
+    output logic         [  APB_DATA_W-1:0]      prdata_o,
+    output logic                                 pready_o,
+    output logic                                 pslverr_o,
+    input  logic                                 pps_i,
+    input  sample_time_t                         sample_count_i,
+    input  logic         [             3:0]      frame_phase_i,
+    input  logic                                 input_stall_i,
+    output chan_cfg_t    [NUM_CHANNELS-1:0]      chan_cfg_o,
+    output client_t      [NUM_CHANNELS-1:0]      chan_owner_o,
+    output logic         [NUM_CHANNELS-1:0]      cfg_pending_o,
+    output logic         [            31:0]      carrier_freq_o,
+    output logic         [ NUM_CLIENTS-1:0][3:0] client_weight_o,
+    output logic         [ NUM_CLIENTS-1:0][6:0] buf_quota_o,
+    output logic         [ NUM_CLIENTS-1:0][3:0] slot_quota_o,
+    input  logic         [ NUM_CLIENTS-1:0][6:0] buf_in_use_i,
+    input  logic                                 cfg_epoch_valid_i,
+    input  channel_t                             cfg_epoch_channel_i,
+    input  logic         [NUM_CHANNELS-1:0]      chan_busy_i,
+    input  lock_state_e  [NUM_CHANNELS-1:0]      chan_lock_i,
+    input  generation_t  [NUM_CHANNELS-1:0]      chan_generation_i,
+    input  logic                                 lock_lost_valid_i,
+    input  channel_t                             lock_lost_channel_i,
+    output ring_cfg_t    [ NUM_CLIENTS-1:0]      ring_cfg_o,
+    input  ring_status_t [ NUM_CLIENTS-1:0]      ring_status_i,
+    input  logic                                 acq_report_valid_i,
+    input  acq_report_t                          acq_report_i,
+    output logic         [ NUM_CLIENTS-1:0]      irq_client_o,
+    output logic                                 irq_mgmt_o
+);
+
+  // Register limits
+  localparam logic [31:0] CARRIER_MIN = 32'd1_500_000_000;
+  localparam logic [31:0] CARRIER_MAX = 32'd1_700_000_000;
+  localparam logic [31:0] CARRIER_RESET = 32'd1_600_000_000;
+  localparam int unsigned BUF_QUOTA_TOTAL = NUM_POOL_BUFFERS;
+  localparam int unsigned SLOT_QUOTA_TOTAL = NUM_ACQ_SLOTS;
+  localparam int unsigned BUF_QUOTA_MIN = COMBINE_EN ? MAX_BURSTS : 1;
+  localparam logic [6:0] BUF_QUOTA_RESET = 7'(BUF_QUOTA_TOTAL / NUM_CLIENTS);
+  localparam logic [3:0] SLOT_QUOTA_RESET = 4'(SLOT_QUOTA_TOTAL / NUM_CLIENTS);
+  localparam int unsigned WEIGHT_MAX = 8;
+  localparam int unsigned MGMT_IRQ_W = 2;
+  localparam int unsigned CLIENT_IRQ_W = 6;
+  localparam int unsigned CHAN_WINDOW_FIRST = 16;
+
+  // Management register offsets
+  localparam logic [11:0] MGMT_ID = 12'h000;
+  localparam logic [11:0] MGMT_FEATURES = 12'h004;
+  localparam logic [11:0] MGMT_CARRIER_FREQ = 12'h008;
+  localparam logic [11:0] MGMT_INPUT_STATUS = 12'h00C;
+  localparam logic [11:0] MGMT_IRQ_STATUS = 12'h010;
+  localparam logic [11:0] MGMT_IRQ_ENABLE = 12'h014;
+  localparam logic [11:0] MGMT_SAMPLE_COUNT_LO = 12'h018;
+  localparam logic [11:0] MGMT_SAMPLE_COUNT_HI = 12'h01C;
+  localparam logic [11:0] MGMT_PPS_LO = 12'h020;
+  localparam logic [11:0] MGMT_PPS_HI = 12'h024;
+  localparam logic [7:0] MGMT_WEIGHT = 8'h04;
+  localparam logic [7:0] MGMT_BUF_QUOTA = 8'h05;
+  localparam logic [7:0] MGMT_SLOT_QUOTA = 8'h06;
+  localparam logic [7:0] MGMT_BUF_IN_USE = 8'h07;
+  localparam logic [5:0] MGMT_RING = 6'h04;
+  localparam logic [1:0] RING_BASE_LO = 2'd0;
+  localparam logic [1:0] RING_BASE_HI = 2'd1;
+  localparam logic [1:0] RING_SIZE = 2'd2;
+  localparam logic [1:0] RING_STATE = 2'd3;
+  localparam logic [4:0] MGMT_OWNER = 5'h04;
+
+  // Client register offsets
+  localparam logic [11:0] CLIENT_RING_HEAD = 12'h000;
+  localparam logic [11:0] CLIENT_RING_TAIL = 12'h004;
+  localparam logic [11:0] CLIENT_RING_CTRL = 12'h008;
+  localparam logic [11:0] CLIENT_RING_STATUS = 12'h00C;
+  localparam logic [11:0] CLIENT_IRQ_STATUS = 12'h010;
+  localparam logic [11:0] CLIENT_IRQ_ENABLE = 12'h014;
+  localparam logic [11:0] CLIENT_IRQ_THRESHOLD = 12'h018;
+  localparam logic [11:0] CLIENT_IRQ_TIMEOUT = 12'h01C;
+  localparam logic [11:0] CLIENT_DROP_COUNT = 12'h020;
+  localparam logic [11:0] CLIENT_ERROR_COUNT = 12'h024;
+  localparam logic [11:0] CLIENT_ACQ_STATUS = 12'h040;
+  localparam logic [11:0] CLIENT_ACQ_HANDOFF_SEQ = 12'h044;
+  localparam logic [11:0] CLIENT_PEAKS_FIRST = 12'h060;
+  localparam logic [11:0] CLIENT_PEAKS_END = 12'h0A0;
+  localparam logic [11:0] CLIENT_CHAN_FIRST = 12'h400;
+  localparam logic [11:0] CLIENT_CHAN_END = 12'hA00;
+
+  // Channel register checked by value
+  localparam logic [3:0] CHAN_STATUS = 4'd1;
+  localparam logic [3:0] CHAN_FORMAT = 4'd4;
+  localparam logic [3:0] CHAN_ACQ = 4'd10;
+  localparam logic [3:0] CHAN_LOCK = 4'd12;
+
+  // Stored acquisition result
+  typedef struct packed {
+    logic                  valid;
+    logic                  found;
+    channel_t              channel;
+    generation_t           generation;
+    logic [3:0]            count;
+    logic [15:0]           cn0;
+    seq_t                  handoff_seq;
+    peak_t [MAX_PEAKS-1:0] peaks;
+  } acq_store_t;
+
+  // Access decode
+  logic access;
+  logic write;
+  logic [2:0] page;
+  logic [11:0] offset;
+  logic mgmt_page;
+  logic client_page;
+  client_t client;
+  logic chan_window;
+  channel_t chan_index;
+  logic [3:0] chan_reg;
+  logic [4:0] owner_index;
+  client_t ring_client;
+  client_t quota_client;
+  logic [2:0] peak_index;
+
+  // Access outcome
+  logic hit;
+  logic read_only;
+  logic value_ok;
+  logic refused;
+  logic [31:0] read_value;
+  logic accepted_write;
+  logic accepted_read;
+
+  // Register state
+  logic ready_q;
+  logic [31:0] carrier_freq_q;
+  logic input_status_q;
+  logic [NUM_CLIENTS-1:0][3:0] weight_q;
+  logic [NUM_CLIENTS-1:0][6:0] buf_quota_q;
+  logic [NUM_CLIENTS-1:0][3:0] slot_quota_q;
+  client_t [NUM_CHANNELS-1:0] owner_q;
+  ring_cfg_t [NUM_CLIENTS-1:0] ring_q;
+  logic [NUM_CLIENTS-1:0] ring_enable_q;
+  logic [NUM_CLIENTS-1:0][AXI_ADDR_W-1:0] ring_base_q;
+  logic [NUM_CLIENTS-1:0][4:0] ring_size_q;
+  logic [NUM_CLIENTS-1:0][31:0] ring_tail_q;
+  logic [NUM_CLIENTS-1:0][31:0] ring_threshold_q;
+  logic [NUM_CLIENTS-1:0][31:0] timeout_q;
+  acq_store_t [NUM_CLIENTS-1:0] acq_q;
+  logic [15:0] count_high_q;
+  logic [19:0] pps_high_q;
+  logic sample_bit_q;
+
+  // Channel windows
+  logic [NUM_CHANNELS-1:0] chan_write;
+  logic [NUM_CHANNELS-1:0][31:0] chan_rdata;
+  logic [NUM_CHANNELS-1:0] chan_enabled;
+
+  // Sums and checks
+  logic [8:0] buf_quota_sum;
+  logic [4:0] slot_quota_sum;
+  logic [31:0] ring_size;
+  logic [31:0] tail_step;
+  logic [31:0] tail_room;
+  logic [31:0] feature_word;
+
+  // PPS latch
+  sample_time_t pps_count;
+  logic [3:0] pps_phase;
+  logic pps_latched;
+
+  // Interrupts
+  logic [MGMT_IRQ_W-1:0] mgmt_events;
+  logic [MGMT_IRQ_W-1:0] mgmt_status;
+  logic [MGMT_IRQ_W-1:0] mgmt_enable;
+  logic mgmt_clear;
+  logic mgmt_enable_write;
+  logic [NUM_CLIENTS-1:0][CLIENT_IRQ_W-1:0] client_status;
+  logic [NUM_CLIENTS-1:0][CLIENT_IRQ_W-1:0] client_enable;
+  logic sample_tick;
+
+  // Decode the address
+  assign access = psel_i && penable_i;
+  assign write = access && pwrite_i;
+  assign page = paddr_i[14:12];
+  assign offset = {paddr_i[11:2], 2'b00};
+  assign mgmt_page = !paddr_i[15] && page == 3'd0;
+  assign client_page = !paddr_i[15] && page >= 3'd1 && page <= 3'(NUM_CLIENTS);
+  assign client = client_t'(page - 3'd1);
+  assign chan_window = client_page && offset >= CLIENT_CHAN_FIRST && offset < CLIENT_CHAN_END;
+  assign chan_index = channel_t'(offset[11:6] - 6'(CHAN_WINDOW_FIRST));
+  assign chan_reg = offset[5:2];
+  assign owner_index = offset[6:2];
+  assign ring_client = offset[5:4];
+  assign quota_client = offset[3:2];
+  assign peak_index = offset[5:3] + 3'd4;
+
+  for (genvar n = 0; n < NUM_CHANNELS; n++) begin : g_enabled
+    assign chan_enabled[n] = chan_cfg_o[n].enable;
+  end
+
+  // Add up the quotas
+  always_comb begin
+    buf_quota_sum  = '0;
+    slot_quota_sum = '0;
+    for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
+      buf_quota_sum  = buf_quota_sum + 9'(buf_quota_q[c]);
+      slot_quota_sum = slot_quota_sum + 5'(slot_quota_q[c]);
+    end
+  end
+
+  assign ring_size = 32'(1) << ring_q[client].size_log2;
+  assign tail_step = pwdata_i - ring_q[client].tail;
+  assign tail_room = ring_status_i[client].head - ring_q[client].tail;
+
+  always_comb begin
+    feature_word = '0;
+    feature_word[0] = COMBINE_EN;
+    feature_word[1] = CARRIER_PHASE_EN;
+    feature_word[12:8] = 5'(NUM_CHANNELS);
+    feature_word[18:16] = 3'(NUM_CLIENTS);
+    feature_word[27:24] = 4'(NUM_ACQ_SLOTS);
+  end
+
+  // Look up the register, its rules and its value
+  always_comb begin
+    hit = 1'b0;
+    read_only = 1'b0;
+    value_ok = 1'b1;
+    read_value = '0;
+
+    if (mgmt_page) begin
+      case (offset)
+        MGMT_ID: begin
+          hit = 1'b1;
+          read_only = 1'b1;
+          read_value = BLOCK_ID;
+        end
+        MGMT_FEATURES: begin
+          hit = 1'b1;
+          read_only = 1'b1;
+          read_value = feature_word;
+        end
+        MGMT_CARRIER_FREQ: begin
+          hit = 1'b1;
+          value_ok = pwdata_i >= CARRIER_MIN && pwdata_i <= CARRIER_MAX;
+          read_value = carrier_freq_q;
+        end
+        MGMT_INPUT_STATUS: begin
+          hit = 1'b1;
+          read_value = 32'(input_status_q);
+        end
+        MGMT_IRQ_STATUS: begin
+          hit = 1'b1;
+          read_value = 32'(mgmt_status);
+        end
+        MGMT_IRQ_ENABLE: begin
+          hit = 1'b1;
+          read_value = 32'(mgmt_enable);
+        end
+        MGMT_SAMPLE_COUNT_LO: begin
+          hit = 1'b1;
+          read_only = 1'b1;
+          read_value = sample_count_i[31:0];
+        end
+        MGMT_SAMPLE_COUNT_HI: begin
+          hit = 1'b1;
+          read_only = 1'b1;
+          read_value = 32'(count_high_q);
+        end
+        MGMT_PPS_LO: begin
+          hit = 1'b1;
+          read_only = 1'b1;
+          read_value = pps_count[31:0];
+        end
+        MGMT_PPS_HI: begin
+          hit = 1'b1;
+          read_only = 1'b1;
+          read_value = 32'(pps_high_q);
+        end
+        default: begin
+          if (offset[11:4] == MGMT_WEIGHT) begin
+            hit = 1'b1;
+            value_ok = pwdata_i >= 32'd1 && pwdata_i <= 32'(WEIGHT_MAX);
+            read_value = 32'(weight_q[quota_client]);
+          end else if (offset[11:4] == MGMT_BUF_QUOTA) begin
+            hit = 1'b1;
+            value_ok = pwdata_i <= 32'(BUF_QUOTA_TOTAL) &&
+                (pwdata_i == '0 || pwdata_i >= 32'(BUF_QUOTA_MIN)) &&
+                pwdata_i >= 32'(buf_in_use_i[quota_client]) &&
+                buf_quota_sum - 9'(buf_quota_q[quota_client]) + 9'(pwdata_i[6:0]) <=
+                9'(BUF_QUOTA_TOTAL);
+            read_value = 32'(buf_quota_q[quota_client]);
+          end else if (offset[11:4] == MGMT_SLOT_QUOTA) begin
+            hit = 1'b1;
+            value_ok = pwdata_i <= 32'(SLOT_QUOTA_TOTAL) &&
+                slot_quota_sum - 5'(slot_quota_q[quota_client]) + 5'(pwdata_i[3:0]) <=
+                5'(SLOT_QUOTA_TOTAL);
+            read_value = 32'(slot_quota_q[quota_client]);
+          end else if (offset[11:4] == MGMT_BUF_IN_USE) begin
+            hit = 1'b1;
+            read_only = 1'b1;
+            read_value = 32'(buf_in_use_i[quota_client]);
+          end else if (offset[11:6] == MGMT_RING) begin
+            hit = 1'b1;
+            unique case (offset[3:2])
+              RING_BASE_LO: begin
+                value_ok   = ring_status_i[ring_client].idle;
+                read_value = {ring_q[ring_client].base[31:5], 5'b0};
+              end
+              RING_BASE_HI: begin
+                value_ok   = ring_status_i[ring_client].idle;
+                read_value = 32'(ring_q[ring_client].base[AXI_ADDR_W-1:32]);
+              end
+              RING_SIZE: begin
+                value_ok = ring_status_i[ring_client].idle &&
+                    pwdata_i >= 32'(RING_SIZE_LOG2_MIN) && pwdata_i <= 32'(RING_SIZE_LOG2_MAX);
+                read_value = 32'(ring_q[ring_client].size_log2);
+              end
+              RING_STATE: begin
+                read_only  = 1'b1;
+                read_value = 32'(ring_status_i[ring_client].idle);
+              end
+              default: ;
+            endcase
+          end else if (offset[11:7] == MGMT_OWNER && owner_index < 5'(NUM_CHANNELS)) begin
+            hit = 1'b1;
+            value_ok = !chan_enabled[owner_index] && !chan_busy_i[owner_index];
+            read_value = 32'(owner_q[owner_index]);
+          end
+        end
+      endcase
+    end
+
+    if (client_page) begin
+      case (offset)
+        CLIENT_RING_HEAD: begin
+          hit = 1'b1;
+          read_only = 1'b1;
+          read_value = ring_status_i[client].head;
+        end
+        CLIENT_RING_TAIL: begin
+          hit = 1'b1;
+          value_ok = tail_step <= tail_room;
+          read_value = ring_q[client].tail;
+        end
+        CLIENT_RING_CTRL: begin
+          hit = 1'b1;
+          value_ok = !pwdata_i[0] || ring_q[client].enable || ring_status_i[client].idle;
+          read_value = 32'(ring_q[client].enable);
+        end
+        CLIENT_RING_STATUS: begin
+          hit = 1'b1;
+          read_only = 1'b1;
+          read_value[0] = ring_q[client].enable;
+          read_value[1] = ring_status_i[client].idle;
+          read_value[2] = ring_status_i[client].stopped;
+          read_value[3] = tail_room >= ring_size;
+        end
+        CLIENT_IRQ_STATUS: begin
+          hit = 1'b1;
+          read_value = 32'(client_status[client]);
+        end
+        CLIENT_IRQ_ENABLE: begin
+          hit = 1'b1;
+          read_value = 32'(client_enable[client]);
+        end
+        CLIENT_IRQ_THRESHOLD: begin
+          hit = 1'b1;
+          value_ok = pwdata_i >= 32'd1 && pwdata_i <= ring_size;
+          read_value = ring_q[client].irq_threshold;
+        end
+        CLIENT_IRQ_TIMEOUT: begin
+          hit = 1'b1;
+          read_value = timeout_q[client];
+        end
+        CLIENT_DROP_COUNT: begin
+          hit = 1'b1;
+          read_only = 1'b1;
+          read_value = ring_status_i[client].drops;
+        end
+        CLIENT_ERROR_COUNT: begin
+          hit = 1'b1;
+          read_only = 1'b1;
+          read_value = ring_status_i[client].errors;
+        end
+        CLIENT_ACQ_STATUS: begin
+          hit = 1'b1;
+          read_only = 1'b1;
+          read_value[0] = acq_q[client].valid;
+          read_value[1] = acq_q[client].found;
+          read_value[6:2] = acq_q[client].channel;
+          read_value[11:8] = acq_q[client].generation;
+          read_value[15:12] = acq_q[client].count;
+          read_value[31:16] = acq_q[client].cn0;
+        end
+        CLIENT_ACQ_HANDOFF_SEQ: begin
+          hit = 1'b1;
+          read_only = 1'b1;
+          read_value = acq_q[client].handoff_seq;
+        end
+        default: begin
+          if (offset >= CLIENT_PEAKS_FIRST && offset < CLIENT_PEAKS_END) begin
+            hit = 1'b1;
+            read_only = 1'b1;
+            if (!offset[2]) begin
+              read_value[5:0]   = acq_q[client].peaks[peak_index].row;
+              read_value[15:8]  = acq_q[client].peaks[peak_index].bin;
+              read_value[20:16] = acq_q[client].peaks[peak_index].hypothesis;
+            end else begin
+              read_value = acq_q[client].peaks[peak_index].value;
+            end
+          end else if (chan_window) begin
+            hit = owner_q[chan_index] == client;
+            read_only = chan_reg == CHAN_STATUS;
+            read_value = chan_rdata[chan_index];
+            unique case (chan_reg)
+              CHAN_FORMAT: begin
+                value_ok = pwdata_i[6:0] >= 7'(PREAMBLE_MIN) &&
+                    pwdata_i[6:0] <= 7'(PREAMBLE_MAX) &&
+                    pwdata_i[16:8] >= 9'(DECIM_MIN) && pwdata_i[16:8] <= 9'(DECIM_MAX) &&
+                    pwdata_i[30:24] >= 7'd3 && pwdata_i[30:24] <= 7'(MAX_OFFSETS);
+              end
+              CHAN_ACQ: begin
+                value_ok = pwdata_i[2:0] >= 3'd1 &&
+                    pwdata_i[2:0] <= 3'(COMBINE_EN ? MAX_BURSTS : 1) &&
+                    pwdata_i[12:8] >= 5'd1 && pwdata_i[12:8] <= 5'(MAX_HYPOTHESES) &&
+                    pwdata_i[18:16] <= 3'(MAX_VERIFY);
+              end
+              CHAN_LOCK: begin
+                value_ok = pwdata_i[19:16] != 4'd0;
+              end
+              default: ;
+            endcase
+          end
+        end
+      endcase
+    end
+  end
+
+  // Take the PPS fraction from the sample counter, not from the frame phase,
+  // because accepted transfers need not line up with the frame
+  // verilator lint_off UNUSEDSIGNAL
+  logic [3:0] unused_frame_phase;
+  assign unused_frame_phase = frame_phase_i;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Decide the access
+  // Only the privilege bit of PPROT matters, so the secure and instruction
+  // bits are left unused.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [2:0] protection;
+  assign protection = pprot_i;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign refused = !hit || (mgmt_page && !protection[0]) ||
+      (pwrite_i && (pstrb_i != 4'b1111 || read_only || !value_ok));
+  assign accepted_write = write && !refused;
+  assign accepted_read = access && !pwrite_i && !refused;
+
+  assign pready_o = ready_q;
+  assign pslverr_o = access && refused;
+  assign prdata_o = (access && !pwrite_i && !refused) ? read_value : '0;
+
+  // Hold ready from the first cycle after reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  // Write the management page
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      carrier_freq_q <= CARRIER_RESET;
+      weight_q <= '{default: 4'd1};
+      buf_quota_q <= '{default: BUF_QUOTA_RESET};
+      slot_quota_q <= '{default: SLOT_QUOTA_RESET};
+      owner_q <= '0;
+      ring_base_q <= '0;
+      ring_size_q <= '{default: 5'(RING_SIZE_LOG2_MIN)};
+    end else if (accepted_write && mgmt_page) begin
+      if (offset == MGMT_CARRIER_FREQ) begin
+        carrier_freq_q <= pwdata_i;
+      end
+      if (offset[11:4] == MGMT_WEIGHT) begin
+        weight_q[quota_client] <= pwdata_i[3:0];
+      end
+      if (offset[11:4] == MGMT_BUF_QUOTA) begin
+        buf_quota_q[quota_client] <= pwdata_i[6:0];
+      end
+      if (offset[11:4] == MGMT_SLOT_QUOTA) begin
+        slot_quota_q[quota_client] <= pwdata_i[3:0];
+      end
+      if (offset[11:6] == MGMT_RING && offset[3:2] == RING_BASE_LO) begin
+        ring_base_q[ring_client][31:5] <= pwdata_i[31:5];
+      end
+      if (offset[11:6] == MGMT_RING && offset[3:2] == RING_BASE_HI) begin
+        ring_base_q[ring_client][AXI_ADDR_W-1:32] <= pwdata_i[AXI_ADDR_W-33:0];
+      end
+      if (offset[11:6] == MGMT_RING && offset[3:2] == RING_SIZE) begin
+        ring_size_q[ring_client] <= pwdata_i[4:0];
+      end
+      if (offset[11:7] == MGMT_OWNER) begin
+        owner_q[owner_index] <= pwdata_i[1:0];
+      end
+    end
+  end
+
+  // Write the client pages
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_enable_q <= '0;
+      ring_tail_q <= '0;
+      ring_threshold_q <= '{default: 32'd1};
+      timeout_q <= '0;
+    end else if (accepted_write && client_page) begin
+      if (offset == CLIENT_RING_TAIL) begin
+        ring_tail_q[client] <= pwdata_i;
+      end
+      if (offset == CLIENT_RING_CTRL) begin
+        ring_enable_q[client] <= pwdata_i[0];
+        if (pwdata_i[0] && !ring_enable_q[client]) begin
+          ring_tail_q[client] <= '0;
+        end
+      end
+      if (offset == CLIENT_IRQ_THRESHOLD) begin
+        ring_threshold_q[client] <= pwdata_i;
+      end
+      if (offset == CLIENT_IRQ_TIMEOUT) begin
+        timeout_q[client] <= pwdata_i;
+      end
+    end
+  end
+
+  // Hold the high words for the next read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_high_q <= '0;
+      pps_high_q   <= '0;
+    end else if (accepted_read && mgmt_page) begin
+      if (offset == MGMT_SAMPLE_COUNT_LO) begin
+        count_high_q <= sample_count_i[47:32];
+      end
+      if (offset == MGMT_PPS_LO) begin
+        pps_high_q <= {pps_phase, pps_count[47:32]};
+      end
+    end
+  end
+
+  // Latch PPS
+  ctr_pps u_pps (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .pps_i         (pps_i),
+      .sample_count_i(sample_count_i),
+      .count_o       (pps_count),
+      .phase_o       (pps_phase),
+      .latched_o     (pps_latched)
+  );
+
+  // Keep the input hold-off flag
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      input_status_q <= 1'b0;
+    end else begin
+      input_status_q <= input_stall_i ||
+          (input_status_q && !(accepted_write && mgmt_page && offset == MGMT_INPUT_STATUS &&
+                               pwdata_i[0]));
+    end
+  end
+
+  // Keep the last acquisition result
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acq_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
+        if (acq_report_valid_i && acq_report_i.client == client_t'(c)) begin
+          acq_q[c].valid <= 1'b1;
+          acq_q[c].found <= acq_report_i.found;
+          acq_q[c].channel <= acq_report_i.channel;
+          acq_q[c].generation <= acq_report_i.generation;
+          acq_q[c].count <= acq_report_i.count;
+          acq_q[c].cn0 <= acq_report_i.cn0;
+          acq_q[c].handoff_seq <= acq_report_i.handoff_seq;
+          acq_q[c].peaks <= acq_report_i.peaks;
+        end else if (accepted_read && client_page && client == client_t'(c) &&
+                     offset == CLIENT_ACQ_STATUS) begin
+          acq_q[c].valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Channel windows
+  for (genvar n = 0; n < NUM_CHANNELS; n++) begin : g_chan
+    assign chan_write[n] = accepted_write && chan_window && chan_index == channel_t'(n);
+
+    ctr_regs_chan u_chan (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .write_i     (chan_write[n]),
+        .index_i     (chan_reg),
+        .wdata_i     (pwdata_i),
+        .rdata_o     (chan_rdata[n]),
+        .busy_i      (chan_busy_i[n]),
+        .epoch_i     (cfg_epoch_valid_i && cfg_epoch_channel_i == channel_t'(n)),
+        .lock_i      (chan_lock_i[n]),
+        .generation_i(chan_generation_i[n]),
+        .cfg_o       (chan_cfg_o[n]),
+        .pending_o   (cfg_pending_o[n])
+    );
+  end
+
+  // Count input samples for the timeouts
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sample_bit_q <= 1'b0;
+    end else begin
+      sample_bit_q <= sample_count_i[0];
+    end
+  end
+
+  assign sample_tick = sample_count_i[0] != sample_bit_q;
+
+  // Ring interrupts of each client
+  for (genvar c = 0; c < NUM_CLIENTS; c++) begin : g_client
+    logic page_write;
+    logic restart;
+    logic acq_result;
+    logic lock_lost;
+    logic clear;
+    logic enable_write;
+
+    assign page_write = accepted_write && client_page && client == client_t'(c);
+    assign restart = page_write && (offset == CLIENT_RING_TAIL || offset == CLIENT_RING_CTRL ||
+                                    offset == CLIENT_IRQ_TIMEOUT);
+    assign acq_result = acq_report_valid_i && acq_report_i.client == client_t'(c);
+    assign lock_lost = lock_lost_valid_i && owner_q[lock_lost_channel_i] == client_t'(c);
+    assign clear = page_write && offset == CLIENT_IRQ_STATUS;
+    assign enable_write = page_write && offset == CLIENT_IRQ_ENABLE;
+
+    ctr_regs_client u_client (
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .enable_i          (ring_enable_q[c]),
+        .tail_i            (ring_tail_q[c]),
+        .threshold_i       (ring_threshold_q[c]),
+        .timeout_i         (timeout_q[c]),
+        .status_i          (ring_status_i[c]),
+        .sample_tick_i     (sample_tick),
+        .restart_i         (restart),
+        .acq_result_i      (acq_result),
+        .lock_lost_i       (lock_lost),
+        .clear_i           (clear),
+        .irq_enable_write_i(enable_write),
+        .wdata_i           (pwdata_i[CLIENT_IRQ_W-1:0]),
+        .irq_status_o      (client_status[c]),
+        .irq_enable_o      (client_enable[c]),
+        .irq_o             (irq_client_o[c])
+    );
+  end
+
+  // Management interrupts
+  assign mgmt_events = {input_stall_i, pps_latched};
+  assign mgmt_clear = accepted_write && mgmt_page && offset == MGMT_IRQ_STATUS;
+  assign mgmt_enable_write = accepted_write && mgmt_page && offset == MGMT_IRQ_ENABLE;
+
+  ctr_regs_irq #(
+      .WIDTH(MGMT_IRQ_W)
+  ) u_mgmt_irq (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .event_i       (mgmt_events),
+      .clear_i       (mgmt_clear),
+      .enable_write_i(mgmt_enable_write),
+      .wdata_i       (pwdata_i[MGMT_IRQ_W-1:0]),
+      .status_o      (mgmt_status),
+      .enable_o      (mgmt_enable),
+      .irq_o         (irq_mgmt_o)
+  );
+
+  // Drive the configuration
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
+      ring_q[c].enable = ring_enable_q[c];
+      ring_q[c].base = ring_base_q[c];
+      ring_q[c].size_log2 = ring_size_q[c];
+      ring_q[c].tail = ring_tail_q[c];
+      ring_q[c].irq_threshold = ring_threshold_q[c];
+    end
+  end
+
+  assign chan_owner_o = owner_q;
+  assign carrier_freq_o = carrier_freq_q;
+  assign client_weight_o = weight_q;
+  assign buf_quota_o = buf_quota_q;
+  assign slot_quota_o = slot_quota_q;
+  assign ring_cfg_o = ring_q;
+
+  // Check the APB protocol and the register invariants
+  // verilator lint_off SYNCASYNCNET
+  `CTR_ASSERT(ApbSetupThenAccess, psel_i && !penable_i |=> psel_i && penable_i)
+  `CTR_ASSERT(ApbStableInAccess, psel_i && !penable_i |=> $stable(paddr_i) && $stable(pwrite_i)
+                                 && $stable(pwdata_i) && $stable(pstrb_i))
+  `CTR_ASSERT(ApbNoWaitState, access |-> pready_o)
+  `CTR_ASSERT(RefusedReadsZero, pslverr_o |-> prdata_o == '0)
+  `CTR_ASSERT(BufQuotaSum, buf_quota_sum <= 9'(BUF_QUOTA_TOTAL))
+  `CTR_ASSERT(SlotQuotaSum, slot_quota_sum <= 5'(SLOT_QUOTA_TOTAL))
+  `CTR_ASSERT_KNOWN(ReadyKnown, pready_o)
+  for (genvar n = 0; n < NUM_CHANNELS; n++) begin : g_owner_check
+    `CTR_ASSERT(OwnerStableWhileEnabled, chan_enabled[n] |=> $stable(owner_q[n]))
+  end
+  for (genvar c = 0; c < NUM_CLIENTS; c++) begin : g_quota_check
+    `CTR_ASSERT(BufQuotaMinimum, buf_quota_q[c] == '0 || buf_quota_q[c] >= 7'(BUF_QUOTA_MIN))
+    `CTR_ASSERT(
+        RingSizeRange,
+        ring_size_q[c] >= 5'(RING_SIZE_LOG2_MIN) && ring_size_q[c] <= 5'(RING_SIZE_LOG2_MAX))
+    `CTR_ASSERT(RingMovesOnlyWhenIdle,
+                !ring_status_i[c].idle |=> $stable(ring_q[c].base) && $stable(ring_q[c].size_log2))
+  end
+  // verilator lint_on SYNCASYNCNET
+
+endmodule

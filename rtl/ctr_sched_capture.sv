@@ -1,0 +1,493 @@
+// Scheduler snapshot captures
+
+`include "ctr_assert.svh"
+
+module ctr_sched_capture
+  import ctr_pkg::*;
+  import ctr_sched_pkg::*;
+#(
+    parameter bit COMBINE_EN = 1'b1,
+    localparam int unsigned FIRST_ADDR_W = $clog2(NUM_CHANNELS * MAX_BURSTS)
+) (
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    input  sample_time_t                            now_i,
+    input  chan_cfg_t      [NUM_CHANNELS-1:0]       chan_cfg_i,
+    input  generation_t    [NUM_CHANNELS-1:0]       chan_generation_i,
+    input  logic           [ NUM_CLIENTS-1:0][ 3:0] slot_quota_i,
+    input  logic                                    acq_window_valid_i,
+    input  acq_window_t                             acq_window_i,
+    output logic                                    reserve_valid_o,
+    output client_t                                 reserve_client_o,
+    output logic           [             2:0]       reserve_count_o,
+    input  logic                                    reserve_done_i,
+    input  logic                                    reserve_granted_i,
+    input  buffer_t        [  MAX_BURSTS-1:0]       reserve_buffers_i,
+    output logic                                    open_valid_o,
+    input  logic                                    open_ready_i,
+    output window_desc_t                            open_o,
+    output logic                                    update_valid_o,
+    output nco_update_t                             update_o,
+    input  logic                                    snap_close_valid_i,
+    output logic                                    snap_close_ready_o,
+    input  close_event_t                            snap_close_i,
+    output logic                                    queue_push_o,
+    output channel_t                                queue_channel_o,
+    output client_t                                 queue_client_o,
+    output logic                                    first_write_o,
+    output logic           [FIRST_ADDR_W-1:0]       first_addr_o,
+    output sample_time_t                            first_data_o,
+    output logic                                    last_write_o,
+    output channel_t                                last_addr_o,
+    output last_snapshot_t                          last_data_o,
+    output chan_job_t      [NUM_CHANNELS-1:0]       jobs_o,
+    input  logic           [             1:0]       set_valid_i,
+    input  channel_t       [             1:0]       set_channel_i,
+    input  job_state_e     [             1:0]       set_state_i,
+    output logic                                    free_valid_o,
+    output free_request_t                           free_o,
+    input  logic                                    free_grant_i,
+    output logic           [ NUM_CLIENTS-1:0][15:0] skips_o
+);
+
+  localparam int unsigned OFFER_DEPTH = 8;
+  localparam int unsigned SLOT_INDEX_W = $clog2(NUM_ACQ_SLOTS);
+  localparam int unsigned RATE_LATENCY = 2;
+  localparam int unsigned LEAD_W = 16;
+
+  typedef enum logic [3:0] {
+    STEP_IDLE,
+    STEP_WINDOW,
+    STEP_RESERVE,
+    STEP_RESERVE_WAIT,
+    STEP_PREPARE,
+    STEP_GUARD,
+    STEP_EPOCH,
+    STEP_RATE,
+    STEP_FREQ,
+    STEP_ISSUE,
+    STEP_OPEN,
+    STEP_CLOSE,
+    STEP_FREE
+  } step_e;
+
+  typedef logic [SLOT_INDEX_W-1:0] slot_index_t;
+
+  // Control state
+  step_e step_q;
+  chan_job_t [NUM_CHANNELS-1:0] jobs_q;
+  acq_window_t offer_q;
+  close_event_t close_q;
+  channel_t channel_q;
+  logic reserve_after_free_q;
+  logic [1:0] rate_wait_q;
+  channel_t sweep_q;
+
+  // Capture arithmetic
+  logic [5:0] guard_q;
+  logic [1:0] burst_q;
+  sample_time_t snapshot_start_q;
+  logic [LEAD_W-1:0] lead_q;
+  logic signed [LEAD_W-1:0] delta_q;
+  sample_time_t epoch_q;
+  logic signed [31:0] freq_q;
+  logic slot_found_q;
+  slot_index_t slot_q;
+
+  // Acquisition slots
+  logic [NUM_ACQ_SLOTS-1:0] slot_busy_q;
+  client_t [NUM_ACQ_SLOTS-1:0] slot_client_q;
+  sample_time_t [NUM_ACQ_SLOTS-1:0] slot_start_q;
+  logic signed [NUM_ACQ_SLOTS-1:0][31:0] slot_freq_q;
+  logic signed [NUM_ACQ_SLOTS-1:0][31:0] slot_rate_q;
+
+  // Skip counting
+  logic [NUM_CLIENTS-1:0][15:0] skips_q;
+  logic skip;
+  logic overflow;
+
+  // Offer queue
+  logic offer_ready;
+  logic offer_valid;
+  logic offer_pop;
+  logic [$clog2(OFFER_DEPTH+1)-1:0] offer_count;
+  acq_window_t offer_head;
+
+  // Decoded fields
+  channel_t offer_channel;
+  // Each step reads only some fields of the channel's job
+  // verilator lint_off UNUSEDSIGNAL
+  chan_job_t offer_job;
+  chan_job_t close_job;
+  // verilator lint_on UNUSEDSIGNAL
+  decim_t ratio;
+  logic [2:0] job_bursts;
+  logic sweep_hit;
+  logic [16:0] guard_product;
+  logic [13:0] settle;
+  // The low word of the rate product is below the frequency LSB and is dropped
+  // verilator lint_off UNUSEDSIGNAL
+  logic [47:0] rate_product;
+  // verilator lint_on UNUSEDSIGNAL
+  sample_time_t gap;
+  logic [NUM_CLIENTS-1:0][3:0] slots_in_use;
+  logic free_slot_found;
+  slot_index_t free_slot;
+  slot_index_t close_slot;
+  channel_t close_channel;
+
+  // Queue the offers
+  ctr_fifo #(
+      .WIDTH($bits(acq_window_t)),
+      .DEPTH(OFFER_DEPTH)
+  ) u_offers (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(acq_window_valid_i),
+      .push_ready_o(offer_ready),
+      .push_data_i (acq_window_i),
+      .pop_valid_o (offer_valid),
+      .pop_ready_i (offer_pop),
+      .pop_data_o  (offer_head),
+      .count_o     (offer_count)
+  );
+
+  assign overflow = acq_window_valid_i && !offer_ready;
+
+  // Decode the offer and the close
+  assign offer_channel = offer_q.window.channel;
+  assign offer_job = jobs_q[offer_channel];
+  assign ratio = offer_q.window.cfg.decim;
+  assign job_bursts = COMBINE_EN ? chan_cfg_i[offer_channel].bursts : 3'd1;
+  assign gap = offer_q.window.start - offer_job.last_start;
+  assign settle = 14'({ratio, 4'b0}) + 14'({ratio, 2'b0});
+  assign close_slot = close_q.window.slot[SLOT_INDEX_W-1:0];
+  assign close_channel = close_q.window.channel;
+  assign close_job = jobs_q[close_channel];
+
+  // Find a collection left behind by a generation change
+  assign sweep_hit = jobs_q[sweep_q].state == JOB_COLLECTING && !jobs_q[sweep_q].capturing &&
+      jobs_q[sweep_q].generation != chan_generation_i[sweep_q];
+
+  // Multiply the guard rows by the ratio
+  ctr_mult #(
+      .A_W    (7),
+      .B_W    (10),
+      .LATENCY(1)
+  ) u_guard_mult (
+      .clk_i(clk_i),
+      .a_i  ({1'b0, guard_q}),
+      .b_i  ({1'b0, ratio}),
+      .p_o  (guard_product)
+  );
+
+  // Evaluate the rate over the lead from the window start
+  ctr_mult #(
+      .A_W    (32),
+      .B_W    (LEAD_W),
+      .LATENCY(RATE_LATENCY)
+  ) u_rate_mult (
+      .clk_i(clk_i),
+      .a_i  (offer_q.centre_rate),
+      .b_i  (delta_q),
+      .p_o  (rate_product)
+  );
+
+  // Count slots per client and find the lowest free one
+  always_comb begin
+    slots_in_use = '0;
+    free_slot_found = 1'b0;
+    free_slot = '0;
+    for (int unsigned s = 0; s < NUM_ACQ_SLOTS; s++) begin
+      if (slot_busy_q[s]) begin
+        slots_in_use[slot_client_q[s]] = slots_in_use[slot_client_q[s]] + 1'b1;
+      end
+    end
+    for (int s = NUM_ACQ_SLOTS - 1; s >= 0; s--) begin
+      if (!slot_busy_q[s]) begin
+        free_slot_found = 1'b1;
+        free_slot = slot_index_t'(s);
+      end
+    end
+  end
+
+  // Step through one offer or close at a time
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q <= STEP_IDLE;
+      jobs_q <= '0;
+      offer_q <= '0;
+      close_q <= '0;
+      channel_q <= '0;
+      reserve_after_free_q <= 1'b0;
+      rate_wait_q <= '0;
+      sweep_q <= '0;
+      guard_q <= '0;
+      burst_q <= '0;
+      snapshot_start_q <= '0;
+      lead_q <= '0;
+      delta_q <= '0;
+      epoch_q <= '0;
+      freq_q <= '0;
+      slot_found_q <= 1'b0;
+      slot_q <= '0;
+      slot_busy_q <= '0;
+      slot_client_q <= '0;
+      slot_start_q <= '0;
+      slot_freq_q <= '0;
+      slot_rate_q <= '0;
+    end else begin
+      sweep_q <= (sweep_q == channel_t'(NUM_CHANNELS - 1)) ? '0 : sweep_q + 1'b1;
+
+      unique case (step_q)
+        STEP_IDLE: begin
+          if (snap_close_valid_i) begin
+            close_q <= snap_close_i;
+            step_q  <= STEP_CLOSE;
+          end else if (sweep_hit) begin
+            channel_q <= sweep_q;
+            reserve_after_free_q <= 1'b0;
+            step_q <= STEP_FREE;
+          end else if (offer_valid) begin
+            offer_q <= offer_head;
+            step_q  <= STEP_WINDOW;
+          end
+        end
+
+        // Decide what the offer does for its channel
+        STEP_WINDOW: begin
+          channel_q <= offer_channel;
+          guard_q <= COMBINE_EN ? guard_rows(ratio) : 6'd0;
+          step_q <= STEP_IDLE;
+          if (offer_q.window.generation == chan_generation_i[offer_channel]) begin
+            if (offer_job.state == JOB_IDLE) begin
+              step_q <= STEP_RESERVE;
+            end else if (offer_job.state == JOB_COLLECTING && !offer_job.capturing) begin
+              if (offer_job.generation == offer_q.window.generation) begin
+                step_q <= STEP_PREPARE;
+              end else begin
+                reserve_after_free_q <= 1'b1;
+                step_q <= STEP_FREE;
+              end
+            end
+          end
+        end
+
+        STEP_RESERVE: begin
+          step_q <= STEP_RESERVE_WAIT;
+        end
+
+        STEP_RESERVE_WAIT: begin
+          if (reserve_done_i) begin
+            if (reserve_granted_i) begin
+              jobs_q[channel_q].state <= JOB_COLLECTING;
+              jobs_q[channel_q].generation <= offer_q.window.generation;
+              jobs_q[channel_q].client <= offer_q.window.client;
+              jobs_q[channel_q].bursts <= job_bursts;
+              jobs_q[channel_q].burst <= '0;
+              jobs_q[channel_q].buffer <= reserve_buffers_i;
+              jobs_q[channel_q].capturing <= 1'b0;
+              step_q <= STEP_PREPARE;
+            end else begin
+              step_q <= STEP_IDLE;
+            end
+          end
+        end
+
+        // Restart a collection whose snapshots drifted too far apart
+        STEP_PREPARE: begin
+          burst_q <= offer_job.burst;
+          if (offer_job.burst != '0 && gap > sample_time_t'(SNAPSHOT_GAP_MAX)) begin
+            burst_q <= '0;
+            jobs_q[channel_q].burst <= '0;
+          end
+          step_q <= STEP_GUARD;
+        end
+
+        STEP_GUARD: begin
+          snapshot_start_q <= offer_q.window.start - sample_time_t'(guard_product);
+          lead_q <= LEAD_W'(guard_product) + LEAD_W'(settle);
+          step_q <= STEP_EPOCH;
+        end
+
+        STEP_EPOCH: begin
+          epoch_q <= snapshot_start_q - sample_time_t'(settle);
+          delta_q <= -$signed(lead_q);
+          rate_wait_q <= '0;
+          step_q <= STEP_RATE;
+        end
+
+        STEP_RATE: begin
+          rate_wait_q <= rate_wait_q + 1'b1;
+          if (rate_wait_q == 2'(RATE_LATENCY - 1)) begin
+            step_q <= STEP_FREQ;
+          end
+        end
+
+        // Round the rate term down and pick the slot
+        STEP_FREQ: begin
+          freq_q <= offer_q.centre_freq + 32'($signed(rate_product[47:32]));
+          slot_found_q <= free_slot_found &&
+              slots_in_use[offer_job.client] < slot_quota_i[offer_job.client];
+          slot_q <= free_slot;
+          step_q <= STEP_ISSUE;
+        end
+
+        // Retune the slot unless its epoch has passed
+        STEP_ISSUE: begin
+          if (!slot_found_q || time_reached(now_i, epoch_q)) begin
+            step_q <= STEP_IDLE;
+          end else begin
+            slot_busy_q[slot_q] <= 1'b1;
+            slot_client_q[slot_q] <= offer_job.client;
+            slot_start_q[slot_q] <= offer_q.window.start;
+            slot_freq_q[slot_q] <= offer_q.centre_freq;
+            slot_rate_q[slot_q] <= offer_q.centre_rate;
+            jobs_q[channel_q].capturing <= 1'b1;
+            step_q <= STEP_OPEN;
+          end
+        end
+
+        STEP_OPEN: begin
+          if (open_ready_i) begin
+            step_q <= STEP_IDLE;
+          end
+        end
+
+        // Keep the snapshot and release its slot
+        STEP_CLOSE: begin
+          slot_busy_q[close_slot] <= 1'b0;
+          jobs_q[close_channel].capturing <= 1'b0;
+          if (!close_q.aborted && !close_q.unsettled && close_job.state == JOB_COLLECTING &&
+              close_job.generation == close_q.window.generation) begin
+            jobs_q[close_channel].last_start <= slot_start_q[close_slot];
+            if (3'(close_q.window.burst) + 3'd1 == close_job.bursts) begin
+              jobs_q[close_channel].state <= JOB_QUEUED;
+            end else begin
+              jobs_q[close_channel].burst <= close_q.window.burst + 1'b1;
+            end
+          end
+          step_q <= STEP_IDLE;
+        end
+
+        STEP_FREE: begin
+          if (free_grant_i) begin
+            jobs_q[channel_q].state <= JOB_IDLE;
+            step_q <= reserve_after_free_q ? STEP_RESERVE : STEP_IDLE;
+          end
+        end
+
+        default: step_q <= STEP_IDLE;
+      endcase
+
+      // Take state changes from dispatch and verification
+      for (int unsigned port = 0; port < 2; port++) begin
+        if (set_valid_i[port]) begin
+          jobs_q[set_channel_i[port]].state <= set_state_i[port];
+        end
+      end
+    end
+  end
+
+  assign offer_pop = step_q == STEP_IDLE && !snap_close_valid_i && !sweep_hit;
+  assign snap_close_ready_o = step_q == STEP_IDLE;
+
+  // Ask for all buffers of the job at once
+  assign reserve_valid_o = step_q == STEP_RESERVE;
+  assign reserve_client_o = offer_q.window.client;
+  assign reserve_count_o = job_bursts;
+
+  // Drive the NCO update and the snapshot window
+  assign update_valid_o = step_q == STEP_ISSUE && slot_found_q && !time_reached(now_i, epoch_q);
+
+  always_comb begin
+    update_o = '0;
+    update_o.slot = slot_t'(FIRST_ACQ_SLOT) + slot_t'(slot_q);
+    update_o.epoch = epoch_q;
+    update_o.freq = freq_q;
+    update_o.rate = offer_q.centre_rate;
+    update_o.decim = ratio;
+  end
+
+  assign open_valid_o = step_q == STEP_OPEN;
+
+  always_comb begin
+    open_o = '0;
+    open_o.slot = slot_t'(FIRST_ACQ_SLOT) + slot_t'(slot_q);
+    open_o.channel = channel_q;
+    open_o.client = offer_job.client;
+    open_o.generation = offer_job.generation;
+    open_o.seq = offer_q.window.seq;
+    open_o.kind = WIN_SNAPSHOT;
+    open_o.buffer = offer_job.buffer[burst_q];
+    open_o.burst = burst_q;
+    open_o.start = snapshot_start_q;
+    open_o.length = window_len_t'(SNAPSHOT_BASE_LEN) + window_len_t'({guard_q, 1'b0});
+    open_o.cfg = offer_q.window.cfg;
+    open_o.cfg.offsets = 7'(MAX_OFFSETS);
+  end
+
+  // Keep first sample times and the last snapshot
+  assign first_write_o = step_q == STEP_CLOSE && !close_q.aborted && !close_q.unsettled &&
+      close_job.state == JOB_COLLECTING && close_job.generation == close_q.window.generation;
+  assign first_addr_o = {close_channel, close_q.window.burst};
+  assign first_data_o = close_q.first_time;
+
+  assign last_write_o = first_write_o && 3'(close_q.window.burst) + 3'd1 == close_job.bursts;
+  assign last_addr_o = close_channel;
+
+  always_comb begin
+    last_data_o.close = close_q;
+    last_data_o.centre_freq = slot_freq_q[close_slot];
+    last_data_o.centre_rate = slot_rate_q[close_slot];
+  end
+
+  assign queue_push_o = last_write_o;
+  assign queue_channel_o = close_channel;
+  assign queue_client_o = close_job.client;
+
+  // Free a cancelled collection
+  assign free_valid_o = step_q == STEP_FREE;
+  assign free_o.buffer = jobs_q[channel_q].buffer;
+  assign free_o.count = jobs_q[channel_q].bursts;
+
+  // Count skipped offers per client
+  assign skip = (step_q == STEP_ISSUE && !update_valid_o) ||
+      (step_q == STEP_RESERVE_WAIT && reserve_done_i && !reserve_granted_i) ||
+      (step_q == STEP_WINDOW && offer_q.window.generation == chan_generation_i[offer_channel] &&
+       offer_job.state == JOB_COLLECTING && offer_job.capturing);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skips_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
+        skips_q[c] <= skips_q[c] + 16'(skip && offer_q.window.client == client_t'(c)) +
+            16'(overflow && acq_window_i.window.client == client_t'(c));
+      end
+    end
+  end
+
+  assign skips_o = skips_q;
+  assign jobs_o  = jobs_q;
+
+  // Check jobs and slots
+  // verilator lint_off SYNCASYNCNET
+  `CTR_ASSERT(ReserveForIdleChannel, reserve_valid_o |-> jobs_q[channel_q].state == JOB_IDLE)
+  `CTR_ASSERT(QueueFromCollecting, queue_push_o |-> close_job.state == JOB_COLLECTING)
+  `CTR_ASSERT(CaptureOnFreeSlot, update_valid_o |-> !slot_busy_q[slot_q])
+  `CTR_ASSERT(SlotQuotaKept,
+              update_valid_o |-> slots_in_use[offer_job.client] < slot_quota_i[offer_job.client])
+  `CTR_ASSERT(CloseOnBusySlot, step_q == STEP_CLOSE |-> slot_busy_q[close_slot])
+  `CTR_ASSERT(CloseOfAcqSlot,
+              snap_close_valid_i |-> snap_close_i.window.slot >= slot_t'(FIRST_ACQ_SLOT))
+  `CTR_ASSERT(OneCapturePerJob, update_valid_o |-> !jobs_q[channel_q].capturing)
+  `CTR_ASSERT(SetOnlyBusyJobs,
+              set_valid_i[0] |-> jobs_q[set_channel_i[0]].state inside {JOB_QUEUED, JOB_RUNNING})
+  `CTR_COVER(OfferQueueOverflow, overflow)
+  `CTR_ASSERT(OfferCountBound, 32'(offer_count) <= OFFER_DEPTH)
+  `CTR_ASSERT_HANDSHAKE(OpenStable, open_valid_o, open_ready_i, open_o)
+  `CTR_ASSERT_HANDSHAKE(FreeStable, free_valid_o, free_grant_i, free_o)
+  // verilator lint_on SYNCASYNCNET
+
+endmodule

@@ -1,0 +1,279 @@
+// Scheduler peak verification and hand-off
+
+`include "ctr_assert.svh"
+
+module ctr_sched_verify
+  import ctr_pkg::*;
+  import ctr_sched_pkg::*;
+(
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  sample_time_t                      now_i,
+    input  chan_cfg_t      [NUM_CHANNELS-1:0] chan_cfg_i,
+    input  generation_t    [NUM_CHANNELS-1:0] chan_generation_i,
+    input  logic                              eng_result_valid_i,
+    output logic                              eng_result_ready_o,
+    input  acq_result_t                       eng_result_i,
+    output logic                              last_read_o,
+    output channel_t                          last_addr_o,
+    input  logic                              last_grant_i,
+    input  last_snapshot_t                    last_data_i,
+    output logic                              ver_job_valid_o,
+    input  logic                              ver_job_ready_i,
+    output corr_job_t                         ver_job_o,
+    input  logic                              ver_result_valid_i,
+    output logic                              ver_result_ready_o,
+    input  corr_result_t                      ver_result_i,
+    output logic                              handoff_valid_o,
+    input  logic                              handoff_ready_i,
+    output handoff_t                          handoff_o,
+    input  logic                              handoff_ack_valid_i,
+    input  handoff_ack_t                      handoff_ack_i,
+    output logic                              acq_report_valid_o,
+    output acq_report_t                       acq_report_o,
+    output logic                              set_valid_o,
+    output channel_t                          set_channel_o,
+    output job_state_e                        set_state_o,
+    output logic                              free_valid_o,
+    output free_request_t                     free_o,
+    input  logic                              free_grant_i
+);
+
+  localparam int unsigned STEP_W = 22;
+  localparam int unsigned HYPOTHESIS_W = 6;
+  localparam int unsigned RATE_LATENCY = 2;
+  localparam logic [HYPOTHESIS_W-1:0] CENTRE_HYPOTHESIS = HYPOTHESIS_W'(8);
+
+  typedef enum logic [3:0] {
+    STEP_IDLE,
+    STEP_LAST,
+    STEP_LAST_DATA,
+    STEP_CHECK,
+    STEP_JOB,
+    STEP_WAIT,
+    STEP_RATE,
+    STEP_PREPARE,
+    STEP_HANDOFF,
+    STEP_ACK,
+    STEP_REPORT,
+    STEP_FREE
+  } step_e;
+
+  step_e step_q;
+  close_event_t close_q;
+  logic [2:0] peak_q;
+  logic [2:0] peak_total_q;
+  logic [1:0] rate_wait_q;
+  handoff_t handoff_q;
+  logic found_q;
+  seq_t seq_q;
+  logic [15:0] cn0_q;
+
+  // Verification reads few fields of the job, the result and the kept snapshot
+  // verilator lint_off UNUSEDSIGNAL
+  acq_job_t job;
+  acq_result_t result;
+  last_snapshot_t snapshot;
+  corr_result_t verified;
+  // verilator lint_on UNUSEDSIGNAL
+  channel_t channel;
+  logic current;
+  logic passed;
+  logic signed [HYPOTHESIS_W-1:0] hypothesis_offset;
+  logic signed [HYPOTHESIS_W+STEP_W-1:0] rate_offset;
+
+  assign result = eng_result_i;
+  assign snapshot = last_data_i;
+  assign job = result.job;
+  assign channel = job.channel;
+  assign current = job.generation == chan_generation_i[channel];
+  assign passed = ver_result_i.status == CORR_OK &&
+      ver_result_i.cn0 >= chan_cfg_i[channel].lock_threshold;
+
+  // Offset the rate centre by the hypothesis
+  assign hypothesis_offset = $signed(
+      {1'b0, result.peaks[peak_q].hypothesis}
+  ) - $signed(
+      CENTRE_HYPOTHESIS
+  );
+
+  ctr_mult #(
+      .A_W    (HYPOTHESIS_W),
+      .B_W    (STEP_W),
+      .LATENCY(RATE_LATENCY)
+  ) u_rate_mult (
+      .clk_i(clk_i),
+      .a_i  (hypothesis_offset),
+      .b_i  (STEP_W'(RATE_STEP)),
+      .p_o  (rate_offset)
+  );
+
+  // Check peaks in strength order until one passes
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q <= STEP_IDLE;
+      close_q <= '0;
+      peak_q <= '0;
+      peak_total_q <= '0;
+      rate_wait_q <= '0;
+      verified <= '0;
+      handoff_q <= '0;
+      found_q <= 1'b0;
+      seq_q <= '0;
+      cn0_q <= '0;
+    end else begin
+      unique case (step_q)
+        STEP_IDLE: begin
+          if (eng_result_valid_i) begin
+            peak_q <= '0;
+            peak_total_q <= (4'(job.verify_count) <= result.count) ?
+                job.verify_count : 3'(result.count);
+            found_q <= 1'b0;
+            seq_q <= '0;
+            cn0_q <= '0;
+            step_q <= STEP_LAST;
+          end
+        end
+
+        STEP_LAST: begin
+          if (last_grant_i) begin
+            step_q <= STEP_LAST_DATA;
+          end
+        end
+
+        STEP_LAST_DATA: begin
+          close_q <= snapshot.close;
+          step_q  <= STEP_CHECK;
+        end
+
+        STEP_CHECK: begin
+          if (!current || peak_q == peak_total_q) begin
+            step_q <= STEP_REPORT;
+          end else begin
+            step_q <= STEP_JOB;
+          end
+        end
+
+        STEP_JOB: begin
+          if (ver_job_ready_i) begin
+            step_q <= STEP_WAIT;
+          end
+        end
+
+        STEP_WAIT: begin
+          if (ver_result_valid_i) begin
+            verified <= ver_result_i;
+            rate_wait_q <= '0;
+            if (passed) begin
+              step_q <= STEP_RATE;
+            end else begin
+              peak_q <= peak_q + 1'b1;
+              step_q <= STEP_CHECK;
+            end
+          end
+        end
+
+        STEP_RATE: begin
+          rate_wait_q <= rate_wait_q + 1'b1;
+          if (rate_wait_q == 2'(RATE_LATENCY - 1)) begin
+            step_q <= STEP_PREPARE;
+          end
+        end
+
+        // Form the hand-off from the verified peak
+        STEP_PREPARE: begin
+          handoff_q.channel <= channel;
+          handoff_q.generation <= job.generation;
+          handoff_q.handoff_time <= now_i;
+          handoff_q.toa <= verified.toa;
+          handoff_q.freq <= verified.close.nco.freq + verified.resid_freq;
+          handoff_q.rate <= job.centre_rate + 32'(rate_offset);
+          handoff_q.cn0 <= verified.cn0;
+          step_q <= current ? STEP_HANDOFF : STEP_REPORT;
+        end
+
+        STEP_HANDOFF: begin
+          if (handoff_ready_i) begin
+            step_q <= STEP_ACK;
+          end
+        end
+
+        STEP_ACK: begin
+          if (handoff_ack_valid_i && handoff_ack_i.channel == channel) begin
+            found_q <= handoff_ack_i.accepted;
+            seq_q   <= handoff_ack_i.accepted ? handoff_ack_i.seq : '0;
+            cn0_q   <= handoff_ack_i.accepted ? verified.cn0 : '0;
+            step_q  <= STEP_REPORT;
+          end
+        end
+
+        STEP_REPORT: begin
+          step_q <= STEP_FREE;
+        end
+
+        STEP_FREE: begin
+          if (free_grant_i) begin
+            step_q <= STEP_IDLE;
+          end
+        end
+
+        default: step_q <= STEP_IDLE;
+      endcase
+    end
+  end
+
+  assign last_read_o = step_q == STEP_LAST;
+  assign last_addr_o = channel;
+
+  // Verify on the last snapshot of the job
+  assign ver_job_valid_o = step_q == STEP_JOB;
+
+  always_comb begin
+    ver_job_o = '0;
+    ver_job_o.close = close_q;
+    ver_job_o.verify = 1'b1;
+    ver_job_o.bin = result.peaks[peak_q].bin;
+    ver_job_o.first_row = 9'(job.guard_rows);
+  end
+
+  assign ver_result_ready_o = step_q == STEP_WAIT;
+
+  assign handoff_valid_o = step_q == STEP_HANDOFF;
+  assign handoff_o = handoff_q;
+
+  // Report the outcome to the client
+  assign acq_report_valid_o = step_q == STEP_REPORT;
+
+  always_comb begin
+    acq_report_o = '0;
+    acq_report_o.client = job.client;
+    acq_report_o.channel = channel;
+    acq_report_o.generation = job.generation;
+    acq_report_o.found = found_q;
+    acq_report_o.handoff_seq = seq_q;
+    acq_report_o.cn0 = cn0_q;
+    acq_report_o.count = result.count;
+    acq_report_o.peaks = result.peaks;
+  end
+
+  // Release the buffers and take the result
+  assign free_valid_o = step_q == STEP_FREE;
+  assign free_o.buffer = job.buffer;
+  assign free_o.count = job.bursts;
+  assign eng_result_ready_o = step_q == STEP_FREE && free_grant_i;
+
+  assign set_valid_o = (step_q == STEP_IDLE && eng_result_valid_i) ||
+      (step_q == STEP_FREE && free_grant_i);
+  assign set_channel_o = channel;
+  assign set_state_o = (step_q == STEP_IDLE) ? JOB_VERIFYING : JOB_IDLE;
+
+  // Check the streams
+  // verilator lint_off SYNCASYNCNET
+  `CTR_ASSERT(ResultHeld, step_q != STEP_IDLE |-> eng_result_valid_i)
+  `CTR_ASSERT(PeakInList, step_q == STEP_JOB |-> 4'(peak_q) < result.count)
+  `CTR_ASSERT_HANDSHAKE(VerifyJobStable, ver_job_valid_o, ver_job_ready_i, ver_job_o)
+  `CTR_ASSERT_HANDSHAKE(HandoffStable, handoff_valid_o, handoff_ready_i, handoff_o)
+  `CTR_ASSERT_HANDSHAKE(FreeStable, free_valid_o, free_grant_i, free_o)
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
