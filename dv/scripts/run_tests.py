@@ -13,6 +13,7 @@ from concurrent.futures import ThreadPoolExecutor
 BUILD_PARAMS = {
     "default": ["-GCOMBINE_EN=1", "-GCARRIER_PHASE_EN=1"],
     "reduced": ["-GCOMBINE_EN=0", "-GCARRIER_PHASE_EN=0"],
+    "plain": [],
 }
 
 SUMMARY = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed")
@@ -32,7 +33,8 @@ def read_list(path):
             extra = fields[5:]
             prep = [x[5:] for x in extra if x.startswith("prep=")]
             timeout = [int(x[8:]) for x in extra if x.startswith("timeout=")]
-            args = [x for x in extra if not x.startswith(("prep=", "timeout="))]
+            random_state = [x[7:] for x in extra if x.startswith("random=")]
+            args = [x for x in extra if not x.startswith(("prep=", "timeout=", "random="))]
             for build in builds.split(","):
                 if build not in BUILD_PARAMS:
                     sys.exit(f"{path}:{number}: unknown build {build}")
@@ -45,6 +47,7 @@ def read_list(path):
                     "prep": prep,
                     "args": args,
                     "timeout": timeout[0] if timeout else 900,
+                    "random": random_state[0] if random_state else "",
                 })
     return tests
 
@@ -59,6 +62,9 @@ def read_known(path):
                     name, _, reason = line.partition(" ")
                     known[name] = reason.strip()
     return known
+
+
+RANDOM_STATE = ""
 
 
 def run_one(test, sim, out_root):
@@ -80,6 +86,11 @@ def run_one(test, sim, out_root):
             command += ["-f", file_list]
         command += ["--top", test["top"], "--seed", test["seed"]]
         command += BUILD_PARAMS[test["build"]]
+        if test["random"]:
+            if not RANDOM_STATE:
+                return test, False, "no random-state option given", time.time() - start
+            seed, _, module = test["random"].partition(":")
+            command += shlex.split(RANDOM_STATE.format(seed=seed, module=module or "ctr_top"))
         command += [arg.replace("{out}", out) for arg in test["args"]]
         log.write("$ " + " ".join(command) + "\n")
         log.flush()
@@ -112,7 +123,11 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--known", default="dv/tests/known_failures.txt")
     parser.add_argument("--only", default="")
+    parser.add_argument("--random-state", default="",
+                        help="simulator options for a random initial state, {seed} replaced")
     args = parser.parse_args()
+    global RANDOM_STATE  # pylint: disable=global-statement
+    RANDOM_STATE = args.random_state
 
     tests = []
     for path in args.lists:
