@@ -16,7 +16,7 @@ PARAMS_reduced := COMBINE_EN=0 CARRIER_PHASE_EN=0
 TEST_LISTS := dv/tests/unit.txt dv/tests/tests.txt
 ONLY ?=
 
-.PHONY: all ci lint elab test test-model test-sim accuracy mutants clean \
+.PHONY: all ci lint elab test test-model test-sim accuracy detection mutants clean \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -60,6 +60,12 @@ accuracy:
 	@mkdir -p $(BUILD)/accuracy
 	cd dv/model && $(PYTHON) -m ctr_model.accuracy --trials $(ACCURACY_TRIALS) \
 	  --out ../../$(BUILD)/accuracy/t2.txt
+
+# Detection of the ramp-combined search against the floating-point model (T1)
+DETECTION_TRIALS ?= 200
+detection:
+	@mkdir -p $(BUILD)/detection
+	$(PYTHON) dv/model/acq_detection.py --trials $(DETECTION_TRIALS) --out $(BUILD)/detection/t1.txt
 
 # Deliberate one-line faults, each run against its listed test
 mutants:

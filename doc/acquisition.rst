@@ -1,21 +1,21 @@
 Acquisition engine
 ==================
 
-The acquisition engine (``ctr_acq_engine``) searches one snapshot per job for
-a preamble over 64 time offsets and 256 Doppler bins. It builds the offset by
-bin map with partial matched filters and two stages of 16-point FFTs, runs a
-cell-averaging CFAR along the bin axis of every row, keeps the eight strongest
-detections that are also local maxima, and returns them with the job. The map
-pipeline takes one snapshot sample per cycle and delivers one map cell per
-cycle, so a job takes a fixed number of cycles. Snapshots are copied from the
-window memory into a local double-buffered copy, so the next job loads while
-the current one runs.
+The acquisition engine (``ctr_acq_engine``) searches a channel's snapshots
+for its preamble over 64 time offsets and 256 Doppler bins. One map pipeline
+per burst builds an offset by bin map with partial matched filters and two
+stages of 16-point FFTs. In the default build (``COMBINE_EN = 1``) up to four
+pipelines run in lock step, one map cell per cycle each, and the combine adds
+the bursts' maps along ramp trajectories of 1 to 17 Doppler rate hypotheses
+spaced 50 Hz/s apart, keeping the best hypothesis of every cell. A
+cell-averaging CFAR then runs along the bin axis of every combined row, and
+the eight strongest detections that are also local maxima are returned with
+the job. A job takes a fixed number of cycles that depends only on its guard
+rows. Snapshots are copied from the window memory into double-buffered local
+copies, so the next job loads while the current one runs.
 
-This chapter describes the single-burst engine. With ``COMBINE_EN = 0`` it is
-the whole engine. With ``COMBINE_EN = 1`` the engine runs the same
-single-burst search, because the ramp combine over several bursts is not yet
-built. The map pipeline is instantiated once per burst, so that the copies can
-run in lock step once it is.
+With ``COMBINE_EN = 0`` the engine has one map pipeline, no combine and no
+guard rows. That build is described in `Without the ramp combine`_.
 
 Ports
 -----
@@ -32,7 +32,8 @@ Ports
      - Clock and asynchronous active-low reset
    * - ``carrier_freq_i[31:0]``
      - in
-     - Programmed carrier frequency. The single-burst engine does not use it.
+     - Carrier frequency *f*\ :sub:`c` in Hz (``CARRIER_FREQ``), sampled when
+       a job is accepted. Unused with ``COMBINE_EN = 0``.
    * - ``job_valid_i``, ``job_ready_o``
      - in, out
      - Job handshake
@@ -59,22 +60,31 @@ Jobs and snapshot copies
 ------------------------
 
 A job names 1 to 4 snapshot buffers in ``buffer[0]`` to ``buffer[3]``, and
-``bursts`` says how many are used. The single-burst engine searches only the
-last one, ``buffer[bursts - 1]``. ``bursts`` must be 1 to 4, and it must be 1
-with ``COMBINE_EN = 0``.
+``bursts`` (*B*, 1 to 4) says how many are used. Burst *k* is in
+``buffer[k]`` and its first sample was captured at ``first_time[k]``. Burst
+*B* - 1 is the last, and the combined map is placed on its snapshot. The
+engine also takes ``cfg.preamble``, ``cfg.preamble_len``, ``cfg.decim``
+(*R*), ``guard_rows`` (*G*), ``centre_freq``, ``hypotheses`` and ``cfar``
+from the job, and it returns the whole job with the result. *G* must be
+``guard_rows(R)`` as the scheduler sets it, and values above 36 act as 36. *R*
+is clamped to 64 to 256.
 
-The engine holds two snapshot copies of 392 samples each. ``job_ready_o`` is
-high when no snapshot load is in progress, no loaded job is waiting to start
-and a copy is free. The engine then reads the 196 words of the buffer, word
-``buffer * 196 + k`` for *k* = 0 to 195 in increasing order. The first request
-is made two cycles after acceptance, and one request is made in every cycle
-in which ``rd_ready_i`` is high. While ``rd_ready_i`` is low, the request and
-its address are held. Read data returns in request order and is always
-accepted.
+The engine holds two copies of every burst's snapshot, 392 samples each.
+``job_ready_o`` is high when no snapshot load is in progress, no loaded job
+is waiting to start and a copy is free. The engine then reads the 196 words
+of each buffer in burst order, word ``buffer[k] * 196 + j`` for *j* = 0 to
+195 in increasing order. The first request is made two cycles after
+acceptance, and the first request of each further burst two cycles after the
+last word of the burst before it has arrived. One request is made in every
+cycle in which ``rd_ready_i`` is high, and while ``rd_ready_i`` is low the
+request and its address are held. Read data returns in request order and is
+always accepted.
 
-A loaded job starts in the cycle after its last word arrives, or in the last
-cycle of the job ahead of it, whichever is later. A copy is freed when its
-job ends. A job therefore loads while the previous one runs, and
+The combine coefficients of the job are worked out while its snapshots load.
+They are ready 66 cycles after acceptance, which is before the shortest load
+can end. A loaded job starts in the cycle after its last word arrives, or in
+the last cycle of the job ahead of it, whichever is later. A copy is freed
+when its job ends. A job therefore loads while the previous one runs, and
 back-to-back jobs start exactly ``cycles`` apart (see `Job time`_).
 
 Word *k* of a buffer holds snapshot sample 2\ *k* in bits 31:0 and sample
@@ -84,10 +94,13 @@ high 16 bits, both two's complement.
 Map
 ---
 
-Row *r* (0 to 63) of the map correlates the snapshot samples
-``guard_rows + r + n``, *n* = 0 to 255, with the reference. ``guard_rows``
-comes from the job with ``COMBINE_EN = 1`` and is 0 with ``COMBINE_EN = 0``.
-Any ``guard_rows`` up to 63 stays inside the 392-sample buffer.
+Each burst's map has rows *r* = -*G* to 63 + *G*. Row *r* correlates the
+snapshot samples *G* + *r* + *n*, *n* = 0 to 255, with the reference, so the
+map reads samples 0 to 318 + 2\ *G*, which fit the 392-sample buffer for
+every *G* up to 36. Row *r* of the last burst starts at the time the
+scheduler gave as row *r* of the window, because the capture starts *G* rows
+before the window. Rows are produced in increasing order, and the maps of all
+bursts produce the same cell in the same cycle.
 
 Wipe
 ~~~~
@@ -197,10 +210,128 @@ The wipe and the two FFTs together scale a coherent sum of 256 samples down
 by 2\ :sup:`9`, so a full-scale preamble does not overflow and the noise of a
 typical input stays well above one LSB.
 
+Combine
+-------
+
+The combine works on output rows 0 to 63 of the last burst, 2\ *G* + 1 map
+rows behind the pipelines. It starts once row *G* of every map is complete
+and then delivers one combined cell per cycle, row by row and from bin 0 to
+bin 255, without a gap. For output cell (*r*, *b*) and hypothesis *h*, burst
+*k* contributes its map cell
+
+   (*r* + Δo\ :sub:`k`\ (*b*), (*b* + Δb\ :sub:`k`\ (*h*)) mod 256).
+
+Δo is the row shift of the bin's Doppler between burst *k* and the last
+burst, and Δb is the bin shift of the hypothesis's rate. The combined value
+is the largest sum over the hypotheses in use, and the winning hypothesis is
+kept with the cell. For the last burst both shifts are zero.
+
+Trajectories
+~~~~~~~~~~~~
+
+In the ACQUIRING state the tracking bank moves the windows with the drift of
+the search centre and the rate centre, and the slot's NCO follows the same
+centre trajectory. A satellite exactly on the centre trajectory therefore
+sits in the same row and bin of every snapshot. The expected arrival shift of
+a bin with absolute Doppler *f* over the time *T* between two bursts is
+*f* *T* / *f*\ :sub:`c`, and the windows already carry the shift of the
+centre. So the shift left in the snapshots is that of the bin's offset from
+the search centre, which is the bin's signed frequency (*b* for *b* < 128,
+*b* - 256 above) times *fs* / (256 *R*). Likewise only the rate's offset
+from the rate centre, (*h* - 8) × 50 Hz/s, moves the bin.
+
+A burst of offset δ\ *f* from the centre lies δ\ *f* *T* / *f*\ :sub:`c`
+later in an earlier snapshot, so its row there is larger for a positive
+offset. A positive rate offset gives an earlier burst a lower frequency, so
+its bin there is smaller. The first sample of each snapshot lies up to
+*R* - 1 input samples after the start the scheduler asked for, on the slot's
+own decimation grid. The engine does not know those starts, so a burst on the
+centre trajectory can sit one row apart in two snapshots.
+
+Coefficients
+~~~~~~~~~~~~
+
+All quantities below are integers, and >> is an arithmetic shift (floor
+division by a power of two). When the job is accepted, the engine works out
+for each burst *k* = 0 to 3:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Quantity
+     - Value
+   * - Span *t*\ :sub:`k`
+     - (``first_time[B-1]`` - ``first_time[k]``) mod 2\ :sup:`48`, limited
+       to 2\ :sup:`27` - 1, for *k* < *B*, and 0 for *k* ≥ *B*
+   * - Divisor *D*
+     - (*R*\ :sup:`2` × *f*\ :sub:`c`) >> 24
+   * - Quotient *Q*
+     - floor(28,125,000 × 2\ :sup:`15` / *D*), limited to 2\ :sup:`24` - 1
+   * - Row step *a*\ :sub:`k`
+     - (*t*\ :sub:`k` × *Q*) >> 31, rows per bin with 16 fraction bits
+   * - Rate step *d*\ :sub:`k`
+     - (*t*\ :sub:`k` × *R* × 1,166,016) >> 32, bins per hypothesis with 24
+       fraction bits
+
+1,166,016 rate LSBs are 50 Hz/s. The divisor is computed by the shared
+pipelined multiplier and the quotient by the shared divider. For every bin
+and hypothesis:
+
+   Δo\ :sub:`k`\ (*b*) = (*s* × *a*\ :sub:`k` + 2\ :sup:`15`) >> 16,
+   with *s* the signed bin,
+
+   Δb\ :sub:`k`\ (*h*) = -(((*h* - 8) × *d*\ :sub:`k` + 2\ :sup:`23`) >> 24),
+   limited to -3 to +3.
+
+Δo is stepped along the bins by an accumulator that adds *a*\ :sub:`k` per
+bin and restarts at -128 *a*\ :sub:`k` at bin 128. Δb is stepped over the
+hypotheses by an accumulator while the job loads. At *R* = 256 a rate offset
+of 400 Hz/s over 3 s moves a burst by 2.8 bins, so ±3 bins cover every
+hypothesis.
+
+Partial cells and the Doppler limit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The rings keep map rows -*G* to 63 + *G*, so a burst whose \|Δo\ :sub:`k`\ (*b*)\|
+exceeds *G* has no row to contribute. Its contribution is left out of every
+hypothesis of that cell, and the cell is marked partial. A bin is also
+blocked when its absolute Doppler lies outside ±40 kHz, which is when
+
+   2 × \|``centre_freq`` × *R* + *s* × 2\ :sup:`24`\| > 12,216,795 × *R*.
+
+Partial and blocked cells keep their values and take part in the CFAR means
+and the local-maximum tests of their neighbours, but they are never detected.
+
+The guard was checked for searches away from zero Doppler. Because only the
+offset from the centre moves a burst, *G* = ceil(2,304 / *R*) rows cover an
+offset of 2,304 / *fs* × *f*\ :sub:`c` / *T*, which is 40.96 kHz over a 3 s
+span at 1.5 GHz and 46.4 kHz at 1.7 GHz. Every bin within ±40.96 kHz of the
+search centre is therefore complete for every span up to 3 s and every
+carrier frequency the register accepts. With the centre at 0 this is the
+whole ±40 kHz search. With the centre away from 0, bins more than 40.96 kHz
+from it can be partial over a 3 s span, for example absolute Doppler below
+-10.96 kHz with the centre at +30 kHz, and such a search covers them only
+with a shorter span. A longer guard does not fit the 392-sample buffer.
+
+Hypotheses
+~~~~~~~~~~
+
+With *H* = ``hypotheses`` (0 acts as 1, above 17 as 17) the hypotheses in
+use are *h* = 8 - floor(*H* / 2) to 8 - floor(*H* / 2) + *H* - 1, whose rates
+are the rate centre plus (*h* - 8) × 50 Hz/s. When several hypotheses give
+the largest sum, the one nearest the rate centre wins, and of two at the same
+distance the one below it (the smaller *h*). At *R* = 64 a bin is 1,716 Hz,
+so neighbouring hypotheses often select the same cells, and the reported
+hypothesis is then the one nearest the centre among them.
+
+The combined value is the exact sum of up to four cells. Map cells stay below
+2\ :sup:`30`, so the sum fits its 32 bits.
+
 CFAR
 ----
 
-The CFAR works on each row separately, along the bin axis, and bins wrap
+The CFAR works on each combined row separately, along the bin axis, and bins wrap
 (bin -1 is bin 255). With *g* = ``cfar.guard`` (0 to 7) and
 *L* = 2\ :sup:`min(ref_log2, 6)`, the reference cells of bin *b* are the *L*
 bins *b* - *g* - *L* to *b* - *g* - 1 and the *L* bins *b* + *g* + 1 to
@@ -252,7 +383,8 @@ stays ahead. Each entry is a ``peak_t``:
    * - ``bin``
      - Bin *b*, 0 to 255
    * - ``hypothesis``
-     - 8, the zero-rate hypothesis, for the single-burst engine
+     - Winning hypothesis *h* of the cell, 8 without the combine. The
+       scheduler hands the rate centre plus (*h* - 8) × 50 Hz/s to tracking.
    * - ``value``
      - Cell value *c*
    * - ``noise``
@@ -281,17 +413,73 @@ The result is held on ``result_o`` with ``result_valid_o`` until
 Job time
 --------
 
-A job runs in the map pipeline for
+A job runs for
 
-   ``cycles`` = 64 × 256 + 1,024 = 17,408
+   ``cycles`` = (64 + 2\ *G*) × 256 + *F*
 
-cycles with either build, whatever its parameters. Its result becomes valid
-``cycles`` + 1 cycles after the cycle in which it starts, provided the
-previous result has been taken. With an idle engine and no read stalls, the
-result is valid ``cycles`` + 2 cycles after the last snapshot word arrives.
-When the next job is loaded and results are taken at once, results of
-back-to-back jobs are exactly ``cycles`` apart. A result that is not taken
-holds the next job in its last cycle until it is taken.
+cycles, with *F* = 1,280 in the default build. It depends only on *G*, so it
+is known when the job is dispatched, and ``result.cycles`` reports it. The
+scheduler charges exactly this cost.
+
+.. list-table::
+   :header-rows: 1
+
+   * - *R*
+     - *G*
+     - ``cycles``
+     - Time at 450 MHz
+   * - 64
+     - 36
+     - 36,096
+     - 80.2 µs
+   * - 128
+     - 18
+     - 26,880
+     - 59.7 µs
+   * - 256
+     - 9
+     - 22,272
+     - 49.5 µs
+
+A result becomes valid ``cycles`` + 1 cycles after the cycle in which its job
+starts, provided the previous result has been taken. With an idle engine and
+no read stalls, it is valid ``cycles`` + 2 cycles after the last snapshot
+word arrives. When the next job is loaded and results are taken at once,
+back-to-back results are exactly ``cycles`` of the later job apart. A result
+that is not taken holds the next job in its last cycle until it is taken.
+
+A four-burst, 17-hypothesis job therefore needs at most 80.2 µs of engine
+time, and its loading (784 words) overlaps the job ahead of it. The rest of
+the time from the last burst to the result is queueing in the scheduler.
+With all four clients saturating the engine at weights 1, 8, 8 and 8, a
+new capture job of the weight-1 client waits for about 25 jobs of the
+others, about 2 ms, which leaves a wide margin to the 20 ms that the
+specification allows. The unit testbench checks every four-burst,
+17-hypothesis job against that limit from its submission.
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Store
+     - Size
+   * - Snapshot copies
+     - One 1R1W RAM per burst, 512 words of 64 bits (two copies of 256
+       words), 131 kbit in all
+   * - Row rings
+     - Per burst, eight banks (bin mod 8) of 76 rows × 32 words of 32 bits,
+       2.49 Mbit in all. A ring holds 2\ *G* + 1 rows being read, one being
+       written and two spare.
+   * - CFAR rows
+     - Four rows of 256 cells with their hypothesis and blocked flag, and
+       the prefix sums
+
+Every store sits behind the RAM wrappers. Each cycle the combine reads eight
+adjacent bins (*b* - 3 to *b* + 4) of one row from each ring, one bin from
+every bank, and the hypotheses pick their cells from that window.
 
 Reset
 -----
@@ -300,3 +488,16 @@ A reset abandons the running job, any load in progress and any waiting
 result. Read data that was requested before the reset must not arrive after
 it, so the window memory must be reset with the engine. In the first cycle
 after reset the engine can accept a job.
+
+Without the ramp combine
+------------------------
+
+With ``COMBINE_EN = 0`` the engine loads only ``buffer[bursts - 1]``, and
+``bursts`` must be 1. Its one map has rows 0 to 63, row *r* correlating
+snapshot samples *r* + *n*, and it goes to the CFAR directly. ``guard_rows``,
+``hypotheses`` and ``centre_freq`` are not used, every cell is complete and
+inside the Doppler limit, and every peak reports hypothesis 8. A job takes
+
+   ``cycles`` = 64 × 256 + 1,024 = 17,408
+
+cycles whatever its parameters.

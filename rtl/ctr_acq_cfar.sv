@@ -17,6 +17,8 @@ module ctr_acq_cfar
     input logic [ 5:0] cell_row_i,
     input logic [ 7:0] cell_bin_i,
     input logic [31:0] cell_value_i,
+    input logic [ 4:0] cell_hypothesis_i,
+    input logic        cell_blocked_i,
 
     // Detections
     output logic  det_valid_o,
@@ -36,6 +38,7 @@ module ctr_acq_cfar
   localparam int unsigned COMPARE_HALF = COMPARE_W / 2;
   localparam int unsigned LAST_PERIOD = MAP_ROWS;
   localparam int unsigned STAGES = 13;
+  localparam int unsigned SIDE_W = 6;
 
   // Stage numbers of the scan pipeline
   localparam int unsigned S_TEST = 3;
@@ -82,6 +85,7 @@ module ctr_acq_cfar
   logic              row_zero_done;
   logic [CELL_W-1:0] edge_q        [SLOTS];
   logic [CELL_W-1:0] row_data      [SLOTS];
+  logic [SIDE_W-1:0] side_data     [SLOTS];
   logic              scan_q;
   logic [       7:0] scan_bin_q;
   logic [       6:0] scan_period_q;
@@ -114,6 +118,20 @@ module ctr_acq_cfar
         .re_i   (scan_q),
         .raddr_i(scan_bin_q),
         .rdata_o(row_data[s])
+    );
+
+    // Keep each cell's hypothesis and blocked flag beside it
+    ctr_ram_1r1w #(
+        .WIDTH(SIDE_W),
+        .DEPTH(MAP_BINS)
+    ) u_side (
+        .clk_i  (clk_i),
+        .we_i   (cell_valid_i && cell_row_i[1:0] == 2'(s)),
+        .waddr_i(cell_bin_i),
+        .wdata_i({cell_blocked_i, cell_hypothesis_i}),
+        .re_i   (scan_q),
+        .raddr_i(scan_bin_q),
+        .rdata_o(side_data[s])
     );
   end
 
@@ -168,13 +186,16 @@ module ctr_acq_cfar
   logic [CELL_W-1:0] below_first_q;
   logic [CELL_W-1:0] cut_first_q;
   logic [CELL_W-1:0] above_first_q;
+  logic [SIDE_W-1:0] cut_side_q    [2];
 
   assign below_slot = stage_period_q[0][1:0];
 
   always_ff @(posedge clk_i) begin
     below_q[0] <= row_data[below_slot];
-    cut_q[0]   <= row_data[below_slot-2'd1];
+    cut_q[0] <= row_data[below_slot-2'd1];
     above_q[0] <= row_data[below_slot-2'd2];
+    cut_side_q[0] <= side_data[below_slot-2'd1];
+    cut_side_q[1] <= cut_side_q[0];
     for (int k = 1; k < 3; k++) begin
       below_q[k] <= below_q[k-1];
       cut_q[k]   <= cut_q[k-1];
@@ -344,15 +365,18 @@ module ctr_acq_cfar
   localparam int unsigned MEAN_DELAY = S_PRODUCT - S_MEAN;
 
   logic [CELL_W-1:0] value_pipe_q[VALUE_DELAY];
+  logic [SIDE_W-1:0] side_pipe_q [VALUE_DELAY];
   logic              peak_pipe_q [ PEAK_DELAY];
   logic [CELL_W-1:0] mean_pipe_q [ MEAN_DELAY];
 
   always_ff @(posedge clk_i) begin
     value_pipe_q[0] <= test_value;
+    side_pipe_q[0]  <= cut_side_q[1];
     peak_pipe_q[0]  <= peak_q;
     mean_pipe_q[0]  <= mean_q;
     for (int k = 1; k < VALUE_DELAY; k++) begin
       value_pipe_q[k] <= value_pipe_q[k-1];
+      side_pipe_q[k]  <= side_pipe_q[k-1];
     end
     for (int k = 1; k < PEAK_DELAY; k++) begin
       peak_pipe_q[k] <= peak_pipe_q[k-1];
@@ -371,6 +395,7 @@ module ctr_acq_cfar
   logic                 compare_peak_q;
   logic [   CELL_W-1:0] compare_value_q;
   logic [   CELL_W-1:0] compare_mean_q;
+  logic [   SIDE_W-1:0] compare_side_q;
 
   assign scaled_value = COMPARE_W'({value_pipe_q[VALUE_DELAY-1], THRESHOLD_FRAC'(0)});
   assign scaled_mean  = COMPARE_W'(product);
@@ -383,6 +408,7 @@ module ctr_acq_cfar
     compare_peak_q <= peak_pipe_q[PEAK_DELAY-1];
     compare_value_q <= value_pipe_q[VALUE_DELAY-1];
     compare_mean_q <= mean_pipe_q[MEAN_DELAY-1];
+    compare_side_q <= side_pipe_q[VALUE_DELAY-1];
   end
 
   // Report detections of rows 0 to 63
@@ -394,7 +420,7 @@ module ctr_acq_cfar
     if (!rst_ni) begin
       det_valid_o <= 1'b0;
     end else begin
-      det_valid_o <= test_valid && compare_peak_q &&
+      det_valid_o <= test_valid && compare_peak_q && !compare_side_q[SIDE_W-1] &&
                      (high_greater_q || (high_equal_q && low_greater_q));
     end
   end
@@ -402,7 +428,7 @@ module ctr_acq_cfar
   always_ff @(posedge clk_i) begin
     det_o.row <= 6'(stage_period_q[S_COMPARE-1] - 7'd1);
     det_o.bin <= stage_bin_q[S_COMPARE-1];
-    det_o.hypothesis <= 5'd8;
+    det_o.hypothesis <= compare_side_q[4:0];
     det_o.value <= compare_value_q;
     det_o.noise <= compare_mean_q;
   end

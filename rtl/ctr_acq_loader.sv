@@ -4,7 +4,9 @@
 
 module ctr_acq_loader
   import ctr_pkg::*;
-(
+#(
+    parameter int unsigned MAPS = 1
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -30,15 +32,16 @@ module ctr_acq_loader
     input logic free_valid_i,
     input logic free_copy_i,
 
-    // Snapshot copy read port
-    input  logic             snap_re_i,
+    // Snapshot copy read ports, one per map
+    input  logic             snap_re_i  [MAPS],
     input  logic             snap_copy_i,
-    input  logic       [7:0] snap_addr_i,
-    output wmem_data_t       snap_data_o
+    input  logic       [7:0] snap_addr_i[MAPS],
+    output wmem_data_t       snap_data_o[MAPS]
 );
 
   localparam int unsigned COPIES = 2;
   localparam int unsigned WORD_W = 8;
+  localparam int unsigned BURST_W = 2;
 
   typedef enum logic [1:0] {
     LOAD_IDLE = 2'd0,
@@ -46,24 +49,36 @@ module ctr_acq_loader
     LOAD_READ = 2'd2
   } load_state_e;
 
-  load_state_e              state_q;
-  logic        [COPIES-1:0] busy_q;
-  logic                     copy_q;
-  logic                     loaded_q;
-  acq_job_t                 job_q;
-  buffer_t                  buffer_q;
-  wmem_addr_t               base_q;
-  wmem_addr_t               addr_q;
-  logic        [WORD_W-1:0] requested_q;
-  logic        [WORD_W-1:0] received_q;
-  logic                     free_copy;
-  logic                     accept;
-  logic                     request;
-  logic                     last_word;
-  buffer_t                  buffer;
+  load_state_e               state_q;
+  logic        [ COPIES-1:0] busy_q;
+  logic                      copy_q;
+  logic                      loaded_q;
+  logic        [BURST_W-1:0] burst_q;
+  logic        [BURST_W-1:0] last_burst_q;
+  acq_job_t                  job_q;
+  buffer_t                   buffer_q;
+  wmem_addr_t                base_q;
+  wmem_addr_t                addr_q;
+  logic        [ WORD_W-1:0] requested_q;
+  logic        [ WORD_W-1:0] received_q;
+  logic                      free_copy;
+  logic                      accept;
+  logic                      request;
+  logic                      last_word;
+  buffer_t                   buffer;
+  logic        [BURST_W-1:0] first_burst;
+  logic        [BURST_W-1:0] last_burst;
 
-  // Pick the buffer of the last burst
-  assign buffer = job_i.buffer[2'(job_i.bursts-3'd1)];
+  // Load every burst for the combine, otherwise only the last
+  if (MAPS > 1) begin : g_all_bursts
+    assign first_burst = '0;
+    assign last_burst  = BURST_W'(job_i.bursts - 3'd1);
+  end else begin : g_last_burst
+    assign first_burst = BURST_W'(job_i.bursts - 3'd1);
+    assign last_burst  = first_burst;
+  end
+
+  assign buffer = job_i.buffer[first_burst];
 
   assign free_copy = busy_q[0];
   assign job_ready_o = state_q == LOAD_IDLE && !loaded_q && busy_q != '1;
@@ -78,6 +93,8 @@ module ctr_acq_loader
       busy_q <= '0;
       copy_q <= 1'b0;
       loaded_q <= 1'b0;
+      burst_q <= '0;
+      last_burst_q <= '0;
       job_q <= '0;
       buffer_q <= '0;
       base_q <= '0;
@@ -99,6 +116,8 @@ module ctr_acq_loader
             copy_q <= free_copy;
             busy_q[free_copy] <= 1'b1;
             job_q <= job_i;
+            burst_q <= first_burst;
+            last_burst_q <= last_burst;
             buffer_q <= buffer;
             base_q <= (wmem_addr_t'(buffer) << 7) + (wmem_addr_t'(buffer) << 6);
           end
@@ -117,7 +136,13 @@ module ctr_acq_loader
           if (rd_data_valid_i) begin
             received_q <= received_q + 8'd1;
           end
-          if (last_word) begin
+          if (last_word && burst_q != last_burst_q) begin
+            state_q <= LOAD_BASE;
+            burst_q <= burst_q + BURST_W'(1);
+            buffer_q <= job_q.buffer[burst_q+BURST_W'(1)];
+            base_q <= (wmem_addr_t'(job_q.buffer[burst_q+BURST_W'(1)]) << 7) +
+                (wmem_addr_t'(job_q.buffer[burst_q+BURST_W'(1)]) << 6);
+          end else if (last_word) begin
             state_q  <= LOAD_IDLE;
             loaded_q <= 1'b1;
           end
@@ -136,19 +161,29 @@ module ctr_acq_loader
   assign loaded_job_o = job_q;
   assign loaded_copy_o = copy_q;
 
-  // Keep both copies in one RAM, the copy in the top address bit
-  ctr_ram_1r1w #(
-      .WIDTH(WMEM_DATA_W),
-      .DEPTH(COPIES * 256)
-  ) u_copies (
-      .clk_i  (clk_i),
-      .we_i   (rd_data_valid_i),
-      .waddr_i({copy_q, received_q}),
-      .wdata_i(rd_data_i),
-      .re_i   (snap_re_i),
-      .raddr_i({snap_copy_i, snap_addr_i}),
-      .rdata_o(snap_data_o)
-  );
+  // Keep both copies of a map in one RAM, the copy in the top address bit
+  for (genvar m = 0; m < MAPS; m++) begin : g_copies
+    logic write;
+
+    if (MAPS > 1) begin : g_select
+      assign write = rd_data_valid_i && burst_q == BURST_W'(m);
+    end else begin : g_single
+      assign write = rd_data_valid_i;
+    end
+
+    ctr_ram_1r1w #(
+        .WIDTH(WMEM_DATA_W),
+        .DEPTH(COPIES * 256)
+    ) u_copies (
+        .clk_i  (clk_i),
+        .we_i   (write),
+        .waddr_i({copy_q, received_q}),
+        .wdata_i(rd_data_i),
+        .re_i   (snap_re_i[m]),
+        .raddr_i({snap_copy_i, snap_addr_i[m]}),
+        .rdata_o(snap_data_o[m])
+    );
+  end
 
   // The assertions sample rst_ni in their disable clause, which lint takes
   // for a synchronous use of the asynchronous reset. Waive it here only.

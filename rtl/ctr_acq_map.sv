@@ -4,13 +4,15 @@
 
 module ctr_acq_map
   import ctr_pkg::*;
-(
+#(
+    parameter int unsigned ROW_W = 8
+) (
     input logic clk_i,
     input logic rst_ni,
 
     // Job start
     input logic                    start_i,
-    input logic [             5:0] guard_rows_i,
+    input logic [       ROW_W-1:0] rows_i,
     input logic [PREAMBLE_MAX-1:0] preamble_i,
     input logic [             6:0] preamble_len_i,
 
@@ -20,10 +22,10 @@ module ctr_acq_map
     input  wmem_data_t       snap_data_i,
 
     // Map cells
-    output logic        cell_valid_o,
-    output logic [ 5:0] cell_row_o,
-    output logic [ 7:0] cell_bin_o,
-    output logic [31:0] cell_value_o
+    output logic             cell_valid_o,
+    output logic [ROW_W-1:0] cell_row_o,
+    output logic [      7:0] cell_bin_o,
+    output logic [     31:0] cell_value_o
 );
 
   localparam int unsigned WIPE_W = SAMPLE_W + 1;
@@ -35,11 +37,11 @@ module ctr_acq_map
   localparam int unsigned BIN_SHIFT = 6;
   localparam int unsigned CELL_W = 32;
   localparam int unsigned MULT_LATENCY = 2;
-  localparam int unsigned ROW_CELLS = MAP_ROWS * MAP_BINS;
-
+  localparam int unsigned COUNT_W = ROW_W + 8;
   // Count samples and step the snapshot index
   logic                    active_q;
-  logic [            13:0] count_q;
+  logic [     COUNT_W-1:0] count_q;
+  logic [     COUNT_W-1:0] last_count_q;
   logic [             8:0] index_q;
   logic [             8:0] row_base_q;
   logic [PREAMBLE_MAX-1:0] preamble_q;
@@ -49,6 +51,7 @@ module ctr_acq_map
     if (!rst_ni) begin
       active_q <= 1'b0;
       count_q <= '0;
+      last_count_q <= '0;
       index_q <= '0;
       row_base_q <= '0;
       preamble_q <= '0;
@@ -56,13 +59,14 @@ module ctr_acq_map
     end else if (start_i) begin
       active_q <= 1'b1;
       count_q <= '0;
-      index_q <= 9'(guard_rows_i);
-      row_base_q <= 9'(guard_rows_i);
+      last_count_q <= {rows_i - ROW_W'(1), 8'hFF};
+      index_q <= '0;
+      row_base_q <= '0;
       preamble_q <= preamble_i;
       preamble_len_q <= preamble_len_i;
     end else if (active_q) begin
-      count_q <= count_q + 14'd1;
-      if (count_q == 14'(ROW_CELLS - 1)) begin
+      count_q <= count_q + COUNT_W'(1);
+      if (count_q == last_count_q) begin
         active_q <= 1'b0;
       end
       if (count_q[7:0] == 8'hFF) begin
@@ -302,9 +306,9 @@ module ctr_acq_map
   end
 
   // Add the squares and place the cell in its row and bin
-  logic [13:0] cell_count_q;
-  logic [ 3:0] coarse;
-  logic [ 3:0] fine;
+  logic [COUNT_W-1:0] cell_count_q;
+  logic [3:0] coarse;
+  logic [3:0] fine;
 
   assign coarse = {cell_count_q[4], cell_count_q[5], cell_count_q[6], cell_count_q[7]};
   assign fine   = {cell_count_q[0], cell_count_q[1], cell_count_q[2], cell_count_q[3]};
@@ -317,9 +321,11 @@ module ctr_acq_map
       cell_bin_o   <= '0;
     end else begin
       cell_valid_o <= square_valid_q[MULT_LATENCY-1];
-      if (square_valid_q[MULT_LATENCY-1]) begin
-        cell_count_q <= cell_count_q + 14'd1;
-        cell_row_o   <= cell_count_q[13:8];
+      if (start_i) begin
+        cell_count_q <= '0;
+      end else if (square_valid_q[MULT_LATENCY-1]) begin
+        cell_count_q <= cell_count_q + COUNT_W'(1);
+        cell_row_o   <= cell_count_q[COUNT_W-1:8];
         cell_bin_o   <= {coarse - {3'b000, fine[3]}, fine};
       end
     end
@@ -341,7 +347,9 @@ module ctr_acq_map
       fft2_valid |-> bin_round_re == FFT2_W'(BIN_W'(bin_round_re)) && bin_round_im == FFT2_W'(BIN_W'(bin_round_im)))
 
   // Check that a job starts with the pipeline empty
-  `CTR_ASSERT(start_idle, start_i |-> !active_q && cell_count_q == '0 && turn_write_q == '0)
+  `CTR_ASSERT(start_idle,
+              start_i |-> !active_q && !square_valid_q[MULT_LATENCY-1] && turn_write_q == '0)
+  `CTR_ASSERT(rows_fit, start_i |-> rows_i != '0 && 32'(rows_i) + MAP_BINS - 1 <= BUFFER_SAMPLES)
   // verilator lint_on SYNCASYNCNET
 
 endmodule

@@ -1,4 +1,4 @@
-"""Bit-exact model of the single-burst acquisition engine."""
+"""Bit-exact model of the acquisition engine."""
 
 import numpy as np
 
@@ -9,6 +9,17 @@ BUFFER_WORDS = 196
 MAX_PEAKS = 8
 SINGLE_HYPOTHESIS = 8
 JOB_CYCLES = MAP_ROWS * MAP_BINS + 1024
+JOB_FILL = 1024
+COMBINE_FILL = 1280
+MAX_BURSTS = 4
+MAX_GUARD_ROWS = 36
+MAX_HYPOTHESES = 17
+CENTRE_HYPOTHESIS = 8
+SAMPLE_RATE = 28_125_000
+RATE_STEP = 1_166_016
+DOPPLER_LIMIT = 12_216_795
+SPAN_MAX = (1 << 27) - 1
+SHIFT_MAX = 3
 
 TWIDDLES = {
     0: (16384, 0),
@@ -93,16 +104,16 @@ def reference(preamble, preamble_len):
     return np.where(symbol < length, sign, 0).astype(np.int64)
 
 
-def compute_map(snap_re, snap_im, preamble, preamble_len, guard_rows):
-    """Map of 64 rows by 256 bins from one 392-sample snapshot."""
+def compute_map(snap_re, snap_im, preamble, preamble_len, first_index, rows=MAP_ROWS):
+    """Map of `rows` rows by 256 bins, row r starting at snapshot sample first_index + r."""
     ref = reference(preamble, preamble_len)
-    rows = np.arange(MAP_ROWS)[:, None]
-    index = guard_rows + rows + np.arange(MAP_BINS)[None, :]
+    row = np.arange(rows)[:, None]
+    index = first_index + row + np.arange(MAP_BINS)[None, :]
     wr = np.asarray(snap_re, dtype=np.int64)[index] * ref
     wi = np.asarray(snap_im, dtype=np.int64)[index] * ref
 
     # Segment FFTs, scaled by 2^-3
-    xr, xi = fft16(wr.reshape(MAP_ROWS, 16, 16), wi.reshape(MAP_ROWS, 16, 16))
+    xr, xi = fft16(wr.reshape(rows, 16, 16), wi.reshape(rows, 16, 16))
     xr = (xr + 4) >> 3
     xi = (xi + 4) >> 3
     assert np.abs(xr).max() < 2 ** 17 and np.abs(xi).max() < 2 ** 17
@@ -116,7 +127,7 @@ def compute_map(snap_re, snap_im, preamble, preamble_len, guard_rows):
     coarse = np.arange(16)[:, None]
     fine = np.arange(16)[None, :]
     bins = (16 * coarse + fine - 16 * (fine >= 8)) % MAP_BINS
-    cells = np.zeros((MAP_ROWS, MAP_BINS), dtype=np.int64)
+    cells = np.zeros((rows, MAP_BINS), dtype=np.int64)
     cells[:, bins] = yr * yr + yi * yi
     return cells
 
@@ -149,13 +160,17 @@ def local_max(cells):
     return result
 
 
-def detect(cells, guard, ref_log2, threshold):
+def detect(cells, guard, ref_log2, threshold, blocked=None):
+    """Detections and noise means; blocked cells keep their value but are never detected."""
     mean = cfar_mean(cells, guard, ref_log2)
     passed = cells * 4096 > mean * threshold
-    return passed & local_max(cells), mean
+    found = passed & local_max(cells)
+    if blocked is not None:
+        found &= ~blocked
+    return found, mean
 
 
-def peak_list(cells, detections, mean):
+def peak_list(cells, detections, mean, hypothesis=None):
     """Eight strongest detections in scan order insertion, ties to the earlier."""
     peaks = []
     for row, col in zip(*np.nonzero(detections)):
@@ -165,7 +180,7 @@ def peak_list(cells, detections, mean):
             peaks.insert(position, {
                 "row": int(row),
                 "bin": int(col),
-                "hypothesis": SINGLE_HYPOTHESIS,
+                "hypothesis": SINGLE_HYPOTHESIS if hypothesis is None else int(hypothesis[row, col]),
                 "value": value,
                 "noise": int(mean[row, col]),
             })
@@ -188,13 +203,123 @@ def snapshot_from_words(words, buffer):
     return re, im
 
 
-def run_job(words, job, combine_en):
-    """Map, peak list and result fields of one job."""
+def signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def job_geometry(job, combine_en):
+    """Bursts, guard rows, decimation and hypotheses as the engine clamps them."""
+    if not combine_en:
+        return 1, 0, 64, 1
     bursts = job["bursts"]
-    buffer = job["buffer"][(bursts - 1) & 3]
-    guard_rows = job["guard_rows"] if combine_en else 0
-    re, im = snapshot_from_words(words, buffer)
-    cells = compute_map(re, im, job["preamble"], job["preamble_len"], guard_rows)
-    detections, mean = detect(cells, job["cfar_guard"], job["ref_log2"], job["threshold"])
-    peaks = peak_list(cells, detections, mean)
-    return cells, peaks
+    guard = min(job["guard_rows"], MAX_GUARD_ROWS)
+    decim = min(max(job["decim"], 64), 256)
+    hypotheses = min(max(job["hypotheses"], 1), MAX_HYPOTHESES)
+    return bursts, guard, decim, hypotheses
+
+
+def job_cycles(job, combine_en):
+    _, guard, _, _ = job_geometry(job, combine_en)
+    return (MAP_ROWS + 2 * guard) * MAP_BINS + (COMBINE_FILL if combine_en else JOB_FILL)
+
+
+def leaf_hypothesis(leaf):
+    """Hypothesis of a leaf of the maximum tree, nearest the rate centre first."""
+    step = (leaf + 1) >> 1
+    return CENTRE_HYPOTHESIS - step if leaf & 1 else CENTRE_HYPOTHESIS + step
+
+
+def coefficients(job, carrier_freq):
+    """Per-job shifts: row step per bin, bin shift per hypothesis and the Doppler bin range."""
+    bursts, guard, decim, hypotheses = job_geometry(job, 1)
+    last = bursts - 1
+    span = []
+    for k in range(MAX_BURSTS):
+        if k < bursts:
+            diff = (job[f"first_time{last}"] - job[f"first_time{k}"]) % (1 << 48)
+            span.append(min(diff, SPAN_MAX))
+        else:
+            span.append(0)
+    denominator = (decim * decim * carrier_freq) >> 24
+    quotient = (SAMPLE_RATE << 15) // denominator if denominator else (1 << 40) - 1
+    quotient = min(quotient, (1 << 24) - 1)
+    row_step = [(t * quotient) >> 31 for t in span]
+    rate_step = [(t * decim * RATE_STEP) >> 32 for t in span]
+    bin_shift = np.zeros((MAX_BURSTS, MAX_HYPOTHESES), dtype=np.int64)
+    for k in range(MAX_BURSTS):
+        for h in range(MAX_HYPOTHESES):
+            shift = -(((h - CENTRE_HYPOTHESIS) * rate_step[k] + (1 << 23)) >> 24)
+            bin_shift[k, h] = min(max(shift, -SHIFT_MAX), SHIFT_MAX)
+    centre = signed(job["centre_freq"], 32) * decim
+    limit = DOPPLER_LIMIT * decim
+    bin_high = min(max((limit - 2 * centre) >> 25, -129), 128)
+    bin_low = min(max(-((limit + 2 * centre) >> 25), -129), 128)
+    return {
+        "bursts": bursts, "guard": guard, "hypotheses": hypotheses, "span": span,
+        "quotient": quotient, "row_step": row_step, "rate_step": rate_step,
+        "bin_shift": bin_shift, "bin_low": bin_low, "bin_high": bin_high,
+    }
+
+
+def signed_bins():
+    b = np.arange(MAP_BINS)
+    return np.where(b < 128, b, b - MAP_BINS)
+
+
+def row_shift(row_step):
+    """Row shift of every bin for one burst."""
+    return (signed_bins() * row_step + (1 << 15)) >> 16
+
+
+def combine(maps, coeff):
+    """Combined map, winning hypothesis and blocked flag of rows 0 to 63."""
+    guard = coeff["guard"]
+    rows = np.arange(MAP_ROWS)[:, None, None]
+    bins = np.arange(MAP_BINS)[None, :, None]
+    leaves = [leaf_hypothesis(leaf) for leaf in range(MAX_HYPOTHESES)]
+    total = np.zeros((MAP_ROWS, MAP_BINS, MAX_HYPOTHESES), dtype=np.int64)
+    partial = np.zeros((MAP_ROWS, MAP_BINS), dtype=bool)
+    for k in range(coeff["bursts"]):
+        shift = row_shift(coeff["row_step"][k])
+        outside = np.abs(shift) > guard
+        partial[:, outside] = True
+        source_row = np.clip(rows + guard + shift[None, :, None], 0, maps[k].shape[0] - 1)
+        source_bin = (bins + coeff["bin_shift"][k][leaves][None, None, :]) % MAP_BINS
+        cells = maps[k][source_row, source_bin]
+        cells[:, outside, :] = 0
+        total += cells
+    total[:, :, coeff["hypotheses"]:] = 0
+    winner = np.argmax(total, axis=2)
+    value = np.take_along_axis(total, winner[:, :, None], axis=2)[:, :, 0]
+    hypothesis = np.array(leaves)[winner]
+    b = signed_bins()
+    outside_doppler = (b < coeff["bin_low"]) | (b > coeff["bin_high"])
+    blocked = partial | outside_doppler[None, :]
+    return value, hypothesis, blocked
+
+
+def run_job(words, job, combine_en, carrier_freq=1_600_000_000):
+    """Maps, combined map, detections and peak list of one job."""
+    bursts, guard, _, _ = job_geometry(job, combine_en)
+    if not combine_en:
+        buffer = job["buffer"][(job["bursts"] - 1) & 3]
+        re, im = snapshot_from_words(words, buffer)
+        cells = compute_map(re, im, job["preamble"], job["preamble_len"], 0)
+        detections, mean = detect(cells, job["cfar_guard"], job["ref_log2"], job["threshold"])
+        peaks = peak_list(cells, detections, mean)
+        hypothesis = np.full(cells.shape, SINGLE_HYPOTHESIS, dtype=np.int64)
+        blocked = np.zeros(cells.shape, dtype=bool)
+        return {"maps": [cells], "cells": cells, "hypothesis": hypothesis, "blocked": blocked,
+                "detections": detections, "mean": mean, "peaks": peaks}
+    maps = []
+    for k in range(bursts):
+        re, im = snapshot_from_words(words, job["buffer"][k])
+        maps.append(compute_map(re, im, job["preamble"], job["preamble_len"], 0,
+                                MAP_ROWS + 2 * guard))
+    coeff = coefficients(job, carrier_freq)
+    cells, hypothesis, blocked = combine(maps, coeff)
+    detections, mean = detect(cells, job["cfar_guard"], job["ref_log2"], job["threshold"], blocked)
+    peaks = peak_list(cells, detections, mean, hypothesis)
+    return {"maps": maps, "cells": cells, "hypothesis": hypothesis, "blocked": blocked,
+            "detections": detections, "mean": mean, "peaks": peaks, "coeff": coeff}

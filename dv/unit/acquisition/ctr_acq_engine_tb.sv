@@ -9,9 +9,14 @@ module ctr_acq_engine_tb;
 
   localparam int unsigned READ_LATENCY = 4;
   localparam int unsigned MAX_JOBS = 16;
-  localparam int unsigned MAP_CELLS = MAP_ROWS * MAP_BINS;
+  localparam int unsigned MAPS = COMBINE_EN ? MAX_BURSTS : 1;
+  localparam int unsigned MAP_ROWS_MAX = COMBINE_EN ? MAP_ROWS + 2 * MAX_GUARD_ROWS : MAP_ROWS;
+  localparam int unsigned MAP_CELLS = MAP_ROWS_MAX * MAP_BINS;
+  localparam int unsigned JOB_CELLS = MAPS * MAP_CELLS;
+  localparam int unsigned COMBINED_CELLS = MAP_ROWS * MAP_BINS;
   localparam int unsigned JOB_BITS = $bits(acq_job_t);
   localparam int unsigned MAX_DETECTIONS = 32768;
+  localparam longint unsigned T4_CYCLES = 9_000_000;
 
   // Clock and reset
   logic clk_i = 1'b0;
@@ -19,24 +24,25 @@ module ctr_acq_engine_tb;
   always #1 clk_i = !clk_i;
 
   // Engine ports
-  logic        job_valid;
-  logic        job_ready;
-  acq_job_t    job;
-  logic        rd_valid;
-  logic        rd_ready;
-  wmem_addr_t  rd_addr;
-  logic        rd_data_valid;
-  wmem_data_t  rd_data;
-  logic        result_valid;
-  logic        result_ready;
-  acq_result_t result;
+  logic               job_valid;
+  logic               job_ready;
+  acq_job_t           job;
+  logic               rd_valid;
+  logic               rd_ready;
+  wmem_addr_t         rd_addr;
+  logic               rd_data_valid;
+  wmem_data_t         rd_data;
+  logic               result_valid;
+  logic               result_ready;
+  acq_result_t        result;
+  logic        [31:0] carrier_freq = 32'd1_600_000_000;
 
   ctr_acq_engine #(
       .COMBINE_EN(COMBINE_EN)
   ) u_dut (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .carrier_freq_i (32'd1_600_000_000),
+      .carrier_freq_i (carrier_freq),
       .job_valid_i    (job_valid),
       .job_ready_o    (job_ready),
       .job_i          (job),
@@ -51,16 +57,21 @@ module ctr_acq_engine_tb;
   );
 
   // Test vectors
-  wmem_data_t                  memory          [        WMEM_WORDS];
-  logic        [ JOB_BITS-1:0] job_table       [          MAX_JOBS];
-  logic        [         31:0] expect_map      [MAX_JOBS*MAP_CELLS];
-  int unsigned                 expect_count    [          MAX_JOBS];
-  peak_t       [MAX_PEAKS-1:0] expect_peaks    [          MAX_JOBS];
-  peak_t                       expect_detection[    MAX_DETECTIONS];
-  int unsigned                 first_detection [        MAX_JOBS+1];
+  wmem_data_t                  memory          [             WMEM_WORDS];
+  logic        [ JOB_BITS-1:0] job_table       [               MAX_JOBS];
+  logic        [         31:0] expect_map      [     MAX_JOBS*JOB_CELLS];
+  logic        [         39:0] expect_combined [MAX_JOBS*COMBINED_CELLS];
+  int unsigned                 expect_count    [               MAX_JOBS];
+  int unsigned                 job_cycles      [               MAX_JOBS];
+  int unsigned                 job_bursts      [               MAX_JOBS];
+  int unsigned                 job_guard       [               MAX_JOBS];
+  int unsigned                 job_carrier     [               MAX_JOBS];
+  int unsigned                 job_hypotheses  [               MAX_JOBS];
+  peak_t       [MAX_PEAKS-1:0] expect_peaks    [               MAX_JOBS];
+  peak_t                       expect_detection[         MAX_DETECTIONS];
+  int unsigned                 first_detection [             MAX_JOBS+1];
   string                       vectors;
   int unsigned                 job_count;
-  int unsigned                 job_cycles;
   int unsigned                 errors = 0;
   int unsigned                 checks = 0;
 
@@ -78,15 +89,29 @@ module ctr_acq_engine_tb;
 
     if (!$value$plusargs("vectors=%s", vectors)) vectors = "build/acq";
     build = COMBINE_EN ? "c1" : "c0";
-    fd = $fopen({vectors, "/jobs.txt"}, "r");
-    if (fd == 0) $fatal(1, "cannot open %s/jobs.txt, run gen_vectors.py first", vectors);
-    void'($fscanf(fd, "%d %d %d", job_count, bits, job_cycles));
-    $fclose(fd);
+    fd = $fopen({vectors, "/jobs_", build, ".txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/jobs_%s.txt, run gen_vectors.py first", vectors, build);
+    void'($fscanf(fd, "%d %d", job_count, bits));
     if (bits != JOB_BITS) $fatal(1, "job width %0d in the vectors, %0d in ctr_pkg", bits, JOB_BITS);
+    if (job_count > MAX_JOBS) $fatal(1, "%0d jobs, room for %0d", job_count, MAX_JOBS);
+    for (int j = 0; j < job_count; j++) begin
+      void'($fscanf(
+          fd,
+          "%d %d %d %d %d",
+          job_cycles[j],
+          job_bursts[j],
+          job_guard[j],
+          job_carrier[j],
+          job_hypotheses[j]
+      ));
+    end
+    $fclose(fd);
 
-    $readmemh({vectors, "/wmem.hex"}, memory);
-    $readmemh({vectors, "/jobs.hex"}, job_table, 0, job_count - 1);
-    $readmemh({vectors, "/map_", build, ".hex"}, expect_map, 0, job_count * MAP_CELLS - 1);
+    $readmemh({vectors, "/wmem_", build, ".hex"}, memory);
+    $readmemh({vectors, "/jobs_", build, ".hex"}, job_table, 0, job_count - 1);
+    $readmemh({vectors, "/map_", build, ".hex"}, expect_map, 0, job_count * JOB_CELLS - 1);
+    $readmemh({vectors, "/combined_", build, ".hex"}, expect_combined, 0,
+                job_count * COMBINED_CELLS - 1);
 
     fd = $fopen({vectors, "/expect_", build, ".txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open the expected results");
@@ -109,11 +134,11 @@ module ctr_acq_engine_tb;
     if (count > MAX_DETECTIONS) $fatal(1, "%0d detections, room for %0d", count, MAX_DETECTIONS);
     for (int j = 0; j <= MAX_JOBS; j++) first_detection[j] = count;
     for (int d = 0; d < count; d++) begin
-      void'($fscanf(fd, "%h %h %h %h %h", id, row, bin, value, noise));
+      void'($fscanf(fd, "%h %h %h %h %h %h", id, row, bin, hypothesis, value, noise));
       if (first_detection[id] == count) first_detection[id] = d;
       expect_detection[d].row = 6'(row);
       expect_detection[d].bin = 8'(bin);
-      expect_detection[d].hypothesis = 5'd8;
+      expect_detection[d].hypothesis = 5'(hypothesis);
       expect_detection[d].value = value;
       expect_detection[d].noise = noise;
     end
@@ -121,7 +146,7 @@ module ctr_acq_engine_tb;
     for (int j = MAX_JOBS - 1; j >= 0; j--) begin
       if (first_detection[j] > first_detection[j+1]) first_detection[j] = first_detection[j+1];
     end
-    $display("tb: %0d jobs loaded for build %s, %0d cycles a job", job_count, build, job_cycles);
+    $display("tb: %0d jobs loaded for build %s", job_count, build);
   endtask
 
   // Window memory model with random ready and fixed read latency
@@ -190,29 +215,69 @@ module ctr_acq_engine_tb;
     end
   end
 
-  // Compare every map cell
+  // Compare every map cell of the bursts in use
   int unsigned map_cells = 0;
   int unsigned map_errors = 0;
 
-  int unsigned map_index;
+  for (genvar m = 0; m < MAPS; m++) begin : g_check_map
+    int unsigned map_index;
 
-  assign map_index = current * MAP_CELLS + u_dut.g_map[0].u_map.cell_row_o * MAP_BINS +
-      u_dut.g_map[0].u_map.cell_bin_o;
+    assign map_index = current * JOB_CELLS + m * MAP_CELLS +
+        u_dut.g_map[m].u_map.cell_row_o * MAP_BINS + u_dut.g_map[m].u_map.cell_bin_o;
 
-  always @(posedge clk_i) begin
-    if (rst_ni && u_dut.g_map[0].u_map.cell_valid_o) begin
-      map_cells++;
-      if (u_dut.g_map[0].u_map.cell_value_o !== expect_map[map_index]) begin
-        map_errors++;
-        if (map_errors <= 10) begin
-          fail($sformatf(
-               "job %0d cell row %0d bin %0d: %0h, expected %0h",
-               current,
-               u_dut.g_map[0].u_map.cell_row_o,
-               u_dut.g_map[0].u_map.cell_bin_o,
-               u_dut.g_map[0].u_map.cell_value_o,
-               expect_map[map_index]
-               ));
+    always @(posedge clk_i) begin
+      if (rst_ni && u_dut.g_map[m].u_map.cell_valid_o && m < job_bursts[current]) begin
+        map_cells++;
+        if (u_dut.g_map[m].u_map.cell_value_o !== expect_map[map_index]) begin
+          map_errors++;
+          if (map_errors <= 10) begin
+            fail($sformatf(
+                 "job %0d map %0d cell row %0d bin %0d: %0h, expected %0h",
+                 current,
+                 m,
+                 u_dut.g_map[m].u_map.cell_row_o,
+                 u_dut.g_map[m].u_map.cell_bin_o,
+                 u_dut.g_map[m].u_map.cell_value_o,
+                 expect_map[map_index]
+                 ));
+          end
+        end
+      end
+    end
+  end
+
+  // Compare every combined cell with its hypothesis and blocked flag
+  int unsigned combined_cells = 0;
+  int unsigned combined_errors = 0;
+
+  if (COMBINE_EN) begin : g_check_combined
+    int unsigned combined_index;
+    logic [39:0] combined;
+
+    assign combined_index = current * COMBINED_CELLS +
+        u_dut.g_combine.u_combine.cell_row_o * MAP_BINS + u_dut.g_combine.u_combine.cell_bin_o;
+    assign combined = {
+      2'b00,
+      u_dut.g_combine.u_combine.cell_blocked_o,
+      u_dut.g_combine.u_combine.cell_hypothesis_o,
+      u_dut.g_combine.u_combine.cell_value_o
+    };
+
+    always @(posedge clk_i) begin
+      if (rst_ni && u_dut.g_combine.u_combine.cell_valid_o) begin
+        combined_cells++;
+        if (combined !== expect_combined[combined_index]) begin
+          combined_errors++;
+          if (combined_errors <= 10) begin
+            fail($sformatf(
+                 "job %0d combined row %0d bin %0d: %0h, expected %0h (blocked, hypothesis, value)",
+                 current,
+                 u_dut.g_combine.u_combine.cell_row_o,
+                 u_dut.g_combine.u_combine.cell_bin_o,
+                 combined,
+                 expect_combined[combined_index]
+                 ));
+          end
         end
       end
     end
@@ -227,16 +292,18 @@ module ctr_acq_engine_tb;
         detection_errors++;
         if (detection_errors <= 10) begin
           fail($sformatf(
-               "job %0d detection row %0d bin %0d value %0h noise %0h, expected %0s",
+               "job %0d detection row %0d bin %0d hypothesis %0d value %0h noise %0h, expected %0s",
                current,
                u_dut.u_cfar.det_o.row,
                u_dut.u_cfar.det_o.bin,
+               u_dut.u_cfar.det_o.hypothesis,
                u_dut.u_cfar.det_o.value,
                u_dut.u_cfar.det_o.noise,
                next_detection >= first_detection[current+1] ? "none" : $sformatf(
-                   "row %0d bin %0d value %0h noise %0h",
+                   "row %0d bin %0d hypothesis %0d value %0h noise %0h",
                    expect_detection[next_detection].row,
                    expect_detection[next_detection].bin,
+                   expect_detection[next_detection].hypothesis,
                    expect_detection[next_detection].value,
                    expect_detection[next_detection].noise
                )
@@ -251,23 +318,47 @@ module ctr_acq_engine_tb;
   // Time each result from its start, and back-to-back results from each other
   logic result_valid_q = 1'b0;
   int unsigned timed = 0;
+  longint unsigned submit_cycle[$];
 
   always @(posedge clk_i) begin
     result_valid_q <= rst_ni && result_valid;
     if (rst_ni && result_valid && !result_valid_q) begin
       if (start_cycle.size() == 0) begin
         fail("result without a started job");
-      end else if (cycle - start_cycle[0] != job_cycles + 1) begin
-        fail($sformatf(
-             "result %0d cycles after its start pulse, expected %0d",
-             cycle - start_cycle[0],
-             job_cycles + 1
-             ));
+      end else begin
+        automatic int unsigned id = running[0];
+        if (cycle - start_cycle[0] != job_cycles[id] + 1) begin
+          fail($sformatf(
+               "job %0d: result %0d cycles after its start pulse, expected %0d",
+               id,
+               cycle - start_cycle[0],
+               job_cycles[id] + 1
+               ));
+        end
+        if (check_spacing && last_result_cycle != 0 &&
+            cycle - last_result_cycle != job_cycles[id]) begin
+          fail($sformatf(
+               "job %0d: results %0d cycles apart, expected %0d",
+               id,
+               cycle - last_result_cycle,
+               job_cycles[id]
+               ));
+        end
+
+        // Check the four-burst, 17-hypothesis job against the 20 ms target
+        if (submit_cycle.size() != 0) begin
+          automatic longint unsigned taken = cycle - submit_cycle[0];
+          if (job_bursts[id] == MAX_BURSTS && job_hypotheses[id] == MAX_HYPOTHESES) begin
+            $display(
+                "tb: job %0d (four bursts, 17 hypotheses) done %0d cycles (%0d us) after submission",
+                id, taken, taken / 450);
+            if (taken > T4_CYCLES) begin
+              fail($sformatf("job %0d: %0d cycles from submission, past 20 ms", id, taken));
+            end
+          end
+        end
       end
-      if (check_spacing && last_result_cycle != 0 && cycle - last_result_cycle != job_cycles) begin
-        fail($sformatf(
-             "results %0d cycles apart, expected %0d", cycle - last_result_cycle, job_cycles));
-      end
+      if (submit_cycle.size() != 0) void'(submit_cycle.pop_front());
       timed++;
       last_result_cycle = cycle;
     end
@@ -310,7 +401,7 @@ module ctr_acq_engine_tb;
              first_detection[id+1] - first_detection[id]
              ));
       end
-      if (result.cycles !== 20'(job_cycles)) begin
+      if (result.cycles !== 20'(job_cycles[id])) begin
         fail($sformatf("job %0d: cycles %0d", id, result.cycles));
       end
       if (errors == errors_before) checks++;
@@ -325,8 +416,10 @@ module ctr_acq_engine_tb;
     if (!at_once) @(negedge clk_i);
     job_valid = 1'b1;
     job = acq_job_t'(job_table[id]);
+    carrier_freq = job_carrier[id];
     while (!job_ready) @(negedge clk_i);
     submitted.push_back(id);
+    submit_cycle.push_back(cycle);
     @(negedge clk_i);
     job_valid = 1'b0;
     job = 'x;
@@ -345,6 +438,7 @@ module ctr_acq_engine_tb;
     running.delete();
     running_start.delete();
     start_cycle.delete();
+    submit_cycle.delete();
     current = -1;
     last_result_cycle = 0;
     rst_ni = 1'b1;
@@ -392,7 +486,7 @@ module ctr_acq_engine_tb;
     reset_engine(3);
     submit(2);
     submit(4);
-    while (!(u_dut.run_q && u_dut.cycle_q == 15'd9000)) @(posedge clk_i);
+    while (!(u_dut.run_q && u_dut.cycle_q == 16'd9000)) @(posedge clk_i);
     reset_engine(2);
     result_stall_percent = 100;
     submit(5);
@@ -410,7 +504,9 @@ module ctr_acq_engine_tb;
     wait_idle();
 
     if (map_cells == 0) fail("no map cells seen");
+    if (COMBINE_EN && combined_cells == 0) fail("no combined cells seen");
     $display("tb: %0d map cells compared, %0d wrong", map_cells, map_errors);
+    $display("tb: %0d combined cells compared, %0d wrong", combined_cells, combined_errors);
     $display("tb: %0d detections compared, %0d wrong", detections, detection_errors);
     $display("tb: %0d passed, %0d failed", checks, errors);
     if (errors != 0) $error("tb: FAILED");
@@ -419,7 +515,7 @@ module ctr_acq_engine_tb;
 
   // Give up on a hang
   initial begin
-    #(2 * 400_000);
+    #(2 * 1_500_000);
     $fatal(1, "tb: time-out");
   end
 

@@ -160,24 +160,243 @@ def build(rng):
     return words, jobs
 
 
+FS = 28_125_000
+SECOND = FS
+
+
+def doppler_word(hertz):
+    return int(round(hertz * (1 << 32) / FS)) & 0xFFFFFFFF
+
+
+def shifted_bursts(rng, job, carrier, row, bin_index, hypothesis, amplitude):
+    """One burst per snapshot on the trajectory the engine follows for `hypothesis`."""
+    coeff = model.coefficients(job, carrier)
+    signed_bin = bin_index - 256 if bin_index >= 128 else bin_index
+    parts = []
+    for k in range(job["bursts"]):
+        shift = (signed_bin * coeff["row_step"][k] + (1 << 15)) >> 16
+        delay = coeff["guard"] + row + shift
+        tone = (bin_index + coeff["bin_shift"][k][hypothesis]) % model.MAP_BINS
+        parts.append(burst(rng, job["preamble"], job["preamble_len"], delay, tone, amplitude))
+    return parts
+
+
+def combine_job(rng, buffers, bursts, decim, spacing, carrier, **fields):
+    start = int(rng.integers(0, 1 << 47))
+    job = random_job(rng, buffers[bursts - 1], bursts=bursts, **fields)
+    job["buffer"][:bursts] = buffers[:bursts]
+    job["decim"] = decim
+    job["guard_rows"] = fields.get("guard_rows", -(-2304 // decim))
+    for k in range(4):
+        jitter = int(rng.integers(0, decim)) if k else 0
+        job[f"first_time{k}"] = (start + k * spacing + jitter) % (1 << 48) if k < bursts else 0
+    job["carrier"] = carrier
+    return job
+
+
+def build_combine(rng):
+    """Multi-burst jobs of the combine build, snapshots placed directly."""
+    words = [0] * WMEM_WORDS
+    for index in range(WMEM_WORDS):
+        words[index] = int(rng.integers(0, 1 << 63)) * 2 + int(rng.integers(0, 2))
+    jobs = []
+
+    def place(job, parts_per_burst, sigma):
+        for k in range(job["bursts"]):
+            store(words, job["buffer"][k], *snapshot(rng, sigma, parts_per_burst[k]))
+
+    # Job 0: four bursts 1 s apart at +400 Hz/s, R = 64, all hypotheses
+    job = combine_job(rng, [24, 25, 26, 27], 4, 64, SECOND, 1_600_000_000, hypotheses=17,
+                      centre_freq=0, threshold=5 * 4096)
+    parts = shifted_bursts(rng, job, job["carrier"], 30, 20, 16, 700)
+    place(job, [[p] for p in parts], 600)
+    jobs.append(("four bursts at +400 Hz/s, R = 64", job))
+
+    # Job 1: search centre +30 kHz, rate 0, satellite at the centre
+    job = combine_job(rng, [28, 29, 30, 31], 4, 128, SECOND, 1_600_000_000, hypotheses=17,
+                      centre_freq=doppler_word(30_000), threshold=5 * 4096)
+    parts = [burst(rng, job["preamble"], 64, job["guard_rows"] + 40, 0, 700) for _ in range(4)]
+    place(job, [[p] for p in parts], 600)
+    jobs.append(("centre +30 kHz, four bursts in one cell", job))
+
+    # Job 2: edge rows, and shifts beyond G at R = 256
+    job = combine_job(rng, [32, 33, 34, 35], 4, 256, SECOND, 1_500_000_000, hypotheses=5,
+                      centre_freq=doppler_word(-1_000), cfar_guard=1, ref_log2=3,
+                      threshold=5 * 4096)
+    edge_low = shifted_bursts(rng, job, job["carrier"], 0, 3, 8, 900)
+    edge_high = shifted_bursts(rng, job, job["carrier"], 63, 216, 8, 900)
+    outer = [burst(rng, job["preamble"], job["preamble_len"], job["guard_rows"] + 30, 120, 900)
+             for _ in range(4)]
+    place(job, [[edge_low[k], edge_high[k], outer[k]] for k in range(4)], 500)
+    jobs.append(("edge rows, shifts beyond G", job))
+
+    # Job 3: two bursts 0.9 s apart at -300 Hz/s, R = 200, centre -20 kHz
+    job = combine_job(rng, [36, 37, 38, 39], 2, 200, 9 * SECOND // 10, 1_700_000_000,
+                      hypotheses=13, centre_freq=doppler_word(-20_000), threshold=5 * 4096)
+    parts = shifted_bursts(rng, job, job["carrier"], 10, 246, 2, 900)
+    place(job, [[p] for p in parts], 600)
+    jobs.append(("two bursts at -300 Hz/s, R = 200", job))
+
+    # Job 4: three bursts, two satellites in one Doppler bin, bins that wrap
+    job = combine_job(rng, [40, 41, 42, 43], 3, 96, SECOND, 1_600_000_000, hypotheses=17,
+                      centre_freq=doppler_word(5_000), threshold=5 * 4096)
+    first = shifted_bursts(rng, job, job["carrier"], 20, 255, 11, 800)
+    second = shifted_bursts(rng, job, job["carrier"], 50, 255, 5, 800)
+    place(job, [[first[k], second[k]] for k in range(3)], 600)
+    jobs.append(("two satellites in one bin", job))
+
+    # Job 5: noise only at a low threshold, so the list fills
+    job = combine_job(rng, [44, 45, 46, 47], 4, 64, SECOND, 1_600_000_000, hypotheses=17,
+                      centre_freq=0, cfar_guard=0, ref_log2=1, threshold=4096 + 1024)
+    place(job, [[] for _ in range(4)], 1500)
+    jobs.append(("full list from noise", job))
+
+    # Job 6: one burst with the combine built
+    job = combine_job(rng, [48, 49, 50, 51], 1, 160, SECOND, 1_600_000_000, hypotheses=3,
+                      centre_freq=doppler_word(12_000), threshold=5 * 4096)
+    place(job, [[burst(rng, job["preamble"], job["preamble_len"], job["guard_rows"] + 5, 20,
+                       1500)]], 600)
+    jobs.append(("one burst", job))
+
+    # Job 7: snapshots out of order, so every shift but bin 0's is out of range
+    job = combine_job(rng, [52, 53, 54, 55], 2, 64, SECOND, 1_600_000_000, hypotheses=1,
+                      centre_freq=0, threshold=5 * 4096)
+    job["first_time0"], job["first_time1"] = job["first_time1"], job["first_time0"]
+    parts = [[burst(rng, job["preamble"], 64, job["guard_rows"] + 33, 0, 1000),
+              burst(rng, job["preamble"], 64, job["guard_rows"] + 10, 50, 1000)]
+             for _ in range(2)]
+    place(job, parts, 600)
+    jobs.append(("snapshots out of order", job))
+
+    # Job 8: four bursts 1 s apart at -400 Hz/s, R = 256, bin shifts of three
+    job = combine_job(rng, [56, 57, 58, 59], 4, 256, SECOND, 1_700_000_000, hypotheses=17,
+                      centre_freq=doppler_word(-35_000), threshold=5 * 4096)
+    parts = shifted_bursts(rng, job, job["carrier"], 45, 10, 0, 800)
+    place(job, [[p] for p in parts], 600)
+    jobs.append(("four bursts at -400 Hz/s, R = 256", job))
+
+    return words, jobs
+
+
 # Strongest peak each build must find, where a burst was planted
 PLANTED_TOP = {
-    (0, 0): (56, 37), (1, 0): (20, 37), (1, 4): (50, 129), (0, 6): (63, 0), (1, 6): (0, 0),
+    (0, 0): (56, 37), (0, 6): (63, 0),
+    (1, 0): (30, 20), (1, 1): (40, 0), (1, 3): (10, 246), (1, 6): (5, 20), (1, 7): (33, 0),
+    (1, 8): (45, 10),
 }
 PLANTED_EDGES = [(0, 3), (63, 250), (30, 0), (45, 255)]
 
 
-def check_planted(combine_en, index, peaks):
+def check_planted(combine_en, index, result, job):
     """Return a complaint if the model misses a planted burst."""
+    peaks = result["peaks"]
     found = [(peak["row"], peak["bin"]) for peak in peaks]
     top = PLANTED_TOP.get((combine_en, index))
     if top is not None and (not found or found[0] != top):
         return f"job {index}: strongest peak {found[:1]}, planted {top}"
-    if index == 1 and not set(PLANTED_EDGES) <= set(found):
-        return f"job 1: peaks {found}, planted {PLANTED_EDGES}"
-    if index == 2 and peaks[0]["value"] != peaks[1]["value"]:
-        return "job 2: no tie between the two strongest peaks"
+    if combine_en == 0:
+        if index == 1 and not set(PLANTED_EDGES) <= set(found):
+            return f"job 1: peaks {found}, planted {PLANTED_EDGES}"
+        if index == 2 and peaks[0]["value"] != peaks[1]["value"]:
+            return "job 2: no tie between the two strongest peaks"
+        return None
+    coeff = result["coeff"]
+    if index == 0:
+        # Rate tie at R = 64: the hypothesis nearest the centre with the same shifts wins
+        same = [h for h in range(17)
+                if all(coeff["bin_shift"][k][h] == coeff["bin_shift"][k][16] for k in range(4))]
+        nearest = min(same, key=lambda h: (abs(h - 8), h))
+        if peaks[0]["hypothesis"] != nearest or nearest == 16:
+            return f"job 0: hypothesis {peaks[0]['hypothesis']}, ties {same}"
+    if index == 1:
+        # Every burst adds in the same cell
+        total = sum(int(m[coeff["guard"] + 40, 0]) for m in result["maps"])
+        if result["cells"][40, 0] != total or peaks[0]["hypothesis"] != 8:
+            return f"job 1: cell {result['cells'][40, 0]}, sum of bursts {total}"
+        if not result["blocked"][:, 20].all() or result["blocked"][:, 11].any():
+            return "job 1: Doppler limit not at +40 kHz"
+    if index == 2:
+        if not {(0, 3), (63, 216)} <= set(found) or any(b == 120 for _, b in found):
+            return f"job 2: peaks {found}"
+        if not result["blocked"][:, 120].all():
+            return "job 2: bin 120 not partial"
+    if index == 4 and not {(20, 255), (50, 255)} <= set(found):
+        return f"job 4: peaks {found}"
+    if index == 5 and len(peaks) != 8:
+        return f"job 5: {len(peaks)} peaks"
+    if index == 7 and any(b == 50 for _, b in found):
+        return f"job 7: peaks {found}"
+    if index == 8 and (peaks[0]["hypothesis"] != 0 or
+                       max(abs(int(s)) for s in coeff["bin_shift"][:, 0]) != 3):
+        return f"job 8: hypothesis {peaks[0]['hypothesis']}, shifts {coeff['bin_shift'][:, 0]}"
     return None
+
+
+def write_build(out, combine_en, words, jobs):
+    """Window memory, jobs, maps and expected results of one build."""
+    tag = f"c{combine_en}"
+    with open(os.path.join(out, f"wmem_{tag}.hex"), "w", encoding="utf-8") as handle:
+        handle.writelines(f"{word:016x}\n" for word in words)
+    with open(os.path.join(out, f"jobs_{tag}.hex"), "w", encoding="utf-8") as handle:
+        handle.writelines(f"{pack_job(job):0{(JOB_BITS + 3) // 4}x}\n" for _, job in jobs)
+    lines = []
+    found = []
+    maps = []
+    combined = []
+    info = [f"{len(jobs)} {JOB_BITS}\n"]
+    for index, (name, job) in enumerate(jobs):
+        carrier = job.get("carrier", 1_600_000_000)
+        result = model.run_job(words, job, combine_en, carrier)
+        cells = result["cells"]
+        cycles = model.job_cycles(job, combine_en)
+        bursts, guard, _, _ = model.job_geometry(job, combine_en)
+        info.append(f"{cycles} {bursts} {guard} {carrier} {job['hypotheses'] if combine_en else 1}\n")
+        stride = np.zeros((model.MAX_BURSTS, MAP_ROWS_MAX, model.MAP_BINS) if combine_en else
+                          (1, model.MAP_ROWS, model.MAP_BINS), dtype=np.int64)
+        for k, cell_map in enumerate(result["maps"]):
+            stride[k, :cell_map.shape[0]] = cell_map
+        maps.append(stride)
+        combined.append((result["blocked"].astype(np.int64) << 37) |
+                        (result["hypothesis"] << 32) | cells)
+        for row, col in zip(*np.nonzero(result["detections"])):
+            found.append(f"{index:x} {row:x} {col:x} {int(result['hypothesis'][row, col]):x} "
+                         f"{int(cells[row, col]):x} {int(result['mean'][row, col]):x}\n")
+        peaks = result["peaks"]
+        top = peaks[0] if peaks else None
+        print(f"gen_vectors: build {combine_en} job {index} ({name}): {len(peaks)} peaks, "
+              f"top {(top['row'], top['bin'], top['hypothesis']) if top else None}, "
+              f"largest cell {cells.max()}, {cycles} cycles")
+        complaint = check_planted(combine_en, index, result, job)
+        if complaint:
+            print(f"gen_vectors: build {combine_en} {complaint}")
+            return 1
+        lines.append(f"{len(peaks):x}\n")
+        for slot in range(model.MAX_PEAKS):
+            if slot < len(peaks):
+                peak = peaks[slot]
+                lines.append(f"{peak['row']:x} {peak['bin']:x} {peak['hypothesis']:x} "
+                             f"{peak['value']:x} {peak['noise']:x}\n")
+            else:
+                lines.append("0 0 0 0 0\n")
+    with open(os.path.join(out, f"expect_{tag}.txt"), "w", encoding="utf-8") as handle:
+        handle.writelines(lines)
+    with open(os.path.join(out, f"detections_{tag}.txt"), "w", encoding="utf-8") as handle:
+        handle.write(f"{len(found):x}\n")
+        handle.writelines(found)
+    with open(os.path.join(out, f"map_{tag}.hex"), "w", encoding="utf-8") as handle:
+        for stride in maps:
+            handle.write("\n".join(f"{int(v):08x}" for v in stride.reshape(-1)))
+            handle.write("\n")
+    with open(os.path.join(out, f"combined_{tag}.hex"), "w", encoding="utf-8") as handle:
+        for cells in combined:
+            handle.write("\n".join(f"{int(v):010x}" for v in cells.reshape(-1)))
+            handle.write("\n")
+    with open(os.path.join(out, f"jobs_{tag}.txt"), "w", encoding="utf-8") as handle:
+        handle.writelines(info)
+    return 0
+
+
+MAP_ROWS_MAX = model.MAP_ROWS + 2 * model.MAX_GUARD_ROWS
 
 
 def main():
@@ -197,53 +416,12 @@ def main():
         return 1
 
     words, jobs = build(rng)
-
-    with open(os.path.join(args.out, "wmem.hex"), "w", encoding="utf-8") as handle:
-        handle.writelines(f"{word:016x}\n" for word in words)
-    with open(os.path.join(args.out, "jobs.hex"), "w", encoding="utf-8") as handle:
-        handle.writelines(f"{pack_job(job):0{(JOB_BITS + 3) // 4}x}\n" for _, job in jobs)
-
-    for combine_en in (0, 1):
-        maps = []
-        lines = []
-        found = []
-        for index, (name, job) in enumerate(jobs):
-            cells, peaks = model.run_job(words, job, combine_en)
-            maps.append(cells)
-            detections, mean = model.detect(cells, job["cfar_guard"], job["ref_log2"],
-                                            job["threshold"])
-            for row, col in zip(*np.nonzero(detections)):
-                found.append(f"{index:x} {row:x} {col:x} {int(cells[row, col]):x} "
-                             f"{int(mean[row, col]):x}\n")
-            print(f"gen_vectors: build {combine_en} job {index} ({name}): "
-                  f"{len(peaks)} peaks, largest cell {cells.max()}")
-            complaint = check_planted(combine_en, index, peaks)
-            if complaint:
-                print(f"gen_vectors: build {combine_en} {complaint}")
-                return 1
-            lines.append(f"{len(peaks):x}\n")
-            for slot in range(model.MAX_PEAKS):
-                if slot < len(peaks):
-                    peak = peaks[slot]
-                    lines.append(f"{peak['row']:x} {peak['bin']:x} {peak['hypothesis']:x} "
-                                 f"{peak['value']:x} {peak['noise']:x}\n")
-                else:
-                    lines.append("0 0 0 0 0\n")
-        with open(os.path.join(args.out, f"expect_c{combine_en}.txt"), "w",
-                  encoding="utf-8") as handle:
-            handle.writelines(lines)
-        with open(os.path.join(args.out, f"detections_c{combine_en}.txt"), "w",
-                  encoding="utf-8") as handle:
-            handle.write(f"{len(found):x}\n")
-            handle.writelines(found)
-        with open(os.path.join(args.out, f"map_c{combine_en}.hex"), "w",
-                  encoding="utf-8") as handle:
-            for cells in maps:
-                handle.writelines(f"{int(v):08x}\n" for v in cells.reshape(-1))
-
-    with open(os.path.join(args.out, "jobs.txt"), "w", encoding="utf-8") as handle:
-        handle.write(f"{len(jobs)} {JOB_BITS} {model.JOB_CYCLES}\n")
-    print(f"gen_vectors: {len(jobs)} jobs of {JOB_BITS} bits written to {args.out}")
+    if write_build(args.out, 0, words, jobs):
+        return 1
+    words, jobs = build_combine(np.random.default_rng(SEED + 2))
+    if write_build(args.out, 1, words, jobs):
+        return 1
+    print(f"gen_vectors: vectors of both builds written to {args.out}")
     return 0
 
 

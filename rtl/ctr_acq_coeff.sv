@@ -1,0 +1,328 @@
+// Acquisition combine coefficients
+
+`include "ctr_assert.svh"
+
+module ctr_acq_coeff
+  import ctr_pkg::*;
+#(
+    parameter int unsigned ROW_STEP_W = 21
+) (
+    input logic        clk_i,
+    input logic        rst_ni,
+    input logic [31:0] carrier_freq_i,
+
+    // Job accepted by the loader
+    input logic                          start_i,
+    input sample_time_t [MAX_BURSTS-1:0] first_time_i,
+    input logic         [           2:0] bursts_i,
+    input decim_t                        decim_i,
+    input logic         [           5:0] guard_rows_i,
+    input logic         [           4:0] hypotheses_i,
+    input logic signed  [          31:0] centre_freq_i,
+
+    // Coefficients, held until the next start
+    output logic                         valid_o,
+    output logic        [           2:0] bursts_o,
+    output logic        [           5:0] guard_o,
+    output logic        [           4:0] hypotheses_o,
+    output logic        [ROW_STEP_W-1:0] row_step_o  [MAX_BURSTS],
+    output logic        [           2:0] select_o    [MAX_BURSTS][MAX_HYPOTHESES],
+    output logic signed [           8:0] bin_low_o,
+    output logic signed [           8:0] bin_high_o
+);
+
+  localparam int unsigned SPAN_W = 27;
+  localparam int unsigned RATE_STEP_W = 24;
+  localparam int unsigned ACC_W = 30;
+  localparam int unsigned QUOTIENT_W = 24;
+  localparam int unsigned DEN_W = 25;
+  localparam int unsigned NUM_W = 40;
+  localparam int unsigned A_W = 40;
+  localparam int unsigned B_W = 34;
+  localparam int unsigned MULT_LATENCY = 5;
+  localparam int unsigned SHIFT_MAX = 3;
+  localparam int unsigned STEP_W = 7;
+
+  // Constants of the shift formulas
+  localparam logic [NUM_W-1:0] RATE_NUMERATOR = NUM_W'(64'd28_125_000 << 15);
+  localparam logic signed [B_W-1:0] RATE_WORD = B_W'(1_166_016);
+  localparam logic signed [A_W-1:0] DOPPLER_LIMIT = A_W'(12_216_795);
+
+  // Schedule of the shared multiplier and the divider
+  localparam int unsigned S_SQUARE = 2;
+  localparam int unsigned S_SPAN_DECIM = 3;
+  localparam int unsigned S_CENTRE = 7;
+  localparam int unsigned S_CARRIER = 8;
+  localparam int unsigned S_LIMIT = 9;
+  localparam int unsigned S_RATE = 10;
+  localparam int unsigned S_DIVIDE = 14;
+  localparam int unsigned S_QUOTIENT = S_DIVIDE + NUM_W;
+  localparam int unsigned S_ROW = S_QUOTIENT + 1;
+  localparam int unsigned S_RANGE = S_LIMIT + MULT_LATENCY + 1;
+  localparam int unsigned S_HYPOTHESIS = S_RATE + MAX_BURSTS + MULT_LATENCY;
+  localparam int unsigned S_DONE = S_ROW + MAX_BURSTS + MULT_LATENCY;
+
+  // Latch the job and step through the schedule
+  logic                          busy_q;
+  logic         [    STEP_W-1:0] step_q;
+  logic         [           2:0] bursts_q;
+  logic         [           5:0] guard_q;
+  logic         [           4:0] hypotheses_q;
+  logic         [           8:0] decim_q;
+  logic signed  [          31:0] centre_q;
+  logic         [          31:0] carrier_q;
+  sample_time_t [MAX_BURSTS-1:0] first_time_q;
+  logic         [           1:0] last_q;
+  decim_t                        decim;
+
+  assign decim = (decim_i < decim_t'(DECIM_MIN)) ? decim_t'(DECIM_MIN) :
+                 (decim_i > decim_t'(DECIM_MAX)) ? decim_t'(DECIM_MAX) : decim_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= 1'b0;
+      valid_o <= 1'b0;
+      step_q <= '0;
+      bursts_q <= 3'd1;
+      guard_q <= '0;
+      hypotheses_q <= 5'd1;
+      decim_q <= 9'(DECIM_MIN);
+      centre_q <= '0;
+      carrier_q <= '0;
+      first_time_q <= '0;
+      last_q <= '0;
+    end else if (start_i) begin
+      busy_q <= 1'b1;
+      valid_o <= 1'b0;
+      step_q <= '0;
+      bursts_q <= bursts_i;
+      guard_q <= (guard_rows_i > 6'(MAX_GUARD_ROWS)) ? 6'(MAX_GUARD_ROWS) : guard_rows_i;
+      hypotheses_q <= (hypotheses_i == '0) ? 5'd1 :
+                      (hypotheses_i > 5'(MAX_HYPOTHESES)) ? 5'(MAX_HYPOTHESES) : hypotheses_i;
+      decim_q <= decim;
+      centre_q <= centre_freq_i;
+      carrier_q <= carrier_freq_i;
+      first_time_q <= first_time_i;
+      last_q <= 2'(bursts_i - 3'd1);
+    end else if (busy_q) begin
+      step_q <= step_q + STEP_W'(1);
+      if (step_q == STEP_W'(S_DONE)) begin
+        busy_q  <= 1'b0;
+        valid_o <= 1'b1;
+      end
+    end
+  end
+
+  assign bursts_o = bursts_q;
+  assign guard_o = guard_q;
+  assign hypotheses_o = hypotheses_q;
+
+  // Take each burst's span to the last one in two halves
+  logic [24:0] span_low_q[MAX_BURSTS];
+  logic [SPAN_W-1:0] span_q[MAX_BURSTS];
+
+  for (genvar k = 0; k < MAX_BURSTS; k++) begin : g_span
+    logic [23:0] span_high;
+
+    assign span_high = first_time_q[last_q][47:24] - first_time_q[k][47:24] -
+        24'(span_low_q[k][24]);
+
+    always_ff @(posedge clk_i) begin
+      if (busy_q && step_q == STEP_W'(0)) begin
+        span_low_q[k] <= {1'b0, first_time_q[last_q][23:0]} - {1'b0, first_time_q[k][23:0]};
+      end
+      if (busy_q && step_q == STEP_W'(1)) begin
+        if (3'(k) >= bursts_q) begin
+          span_q[k] <= '0;
+        end else if (span_high[23:SPAN_W-24] != '0) begin
+          span_q[k] <= '1;
+        end else begin
+          span_q[k] <= {span_high[SPAN_W-25:0], span_low_q[k][23:0]};
+        end
+      end
+    end
+  end
+
+  // Feed the shared multiplier from the schedule
+  logic signed [        A_W-1:0] mult_a;
+  logic signed [        B_W-1:0] mult_b;
+  logic signed [    A_W+B_W-1:0] product;
+  logic        [           17:0] square_q;
+  logic        [           35:0] span_decim_q   [MAX_BURSTS];
+  logic        [      DEN_W-1:0] den_q;
+  logic signed [           41:0] centre_decim_q;
+  logic        [           32:0] limit_decim_q;
+  logic        [RATE_STEP_W-1:0] rate_step_q    [MAX_BURSTS];
+  logic        [ QUOTIENT_W-1:0] quotient_q;
+
+  always_comb begin
+    mult_a = '0;
+    mult_b = '0;
+    if (step_q == STEP_W'(S_SQUARE)) begin
+      mult_a = A_W'(decim_q);
+      mult_b = B_W'(decim_q);
+    end
+    for (int k = 0; k < MAX_BURSTS; k++) begin
+      if (step_q == STEP_W'(S_SPAN_DECIM + k)) begin
+        mult_a = A_W'(span_q[k]);
+        mult_b = B_W'(decim_q);
+      end
+      if (step_q == STEP_W'(S_RATE + k)) begin
+        mult_a = A_W'(span_decim_q[k]);
+        mult_b = RATE_WORD;
+      end
+      if (step_q == STEP_W'(S_ROW + k)) begin
+        mult_a = A_W'(span_q[k]);
+        mult_b = B_W'(quotient_q);
+      end
+    end
+    if (step_q == STEP_W'(S_CENTRE)) begin
+      mult_a = A_W'(centre_q);
+      mult_b = B_W'(decim_q);
+    end
+    if (step_q == STEP_W'(S_CARRIER)) begin
+      mult_a = A_W'(square_q);
+      mult_b = B_W'(carrier_q);
+    end
+    if (step_q == STEP_W'(S_LIMIT)) begin
+      mult_a = DOPPLER_LIMIT;
+      mult_b = B_W'(decim_q);
+    end
+  end
+
+  ctr_mult #(
+      .A_W    (A_W),
+      .B_W    (B_W),
+      .LATENCY(MULT_LATENCY)
+  ) u_mult (
+      .clk_i(clk_i),
+      .a_i  (mult_a),
+      .b_i  (mult_b),
+      .p_o  (product)
+  );
+
+  // Capture the products as they leave the multiplier
+  always_ff @(posedge clk_i) begin
+    if (busy_q) begin
+      if (step_q == STEP_W'(S_SQUARE + MULT_LATENCY)) begin
+        square_q <= 18'(product);
+      end
+      for (int k = 0; k < MAX_BURSTS; k++) begin
+        if (step_q == STEP_W'(S_SPAN_DECIM + k + MULT_LATENCY)) begin
+          span_decim_q[k] <= 36'(product);
+        end
+        if (step_q == STEP_W'(S_RATE + k + MULT_LATENCY)) begin
+          rate_step_q[k] <= RATE_STEP_W'(product >>> 32);
+        end
+        if (step_q == STEP_W'(S_ROW + k + MULT_LATENCY)) begin
+          row_step_o[k] <= ROW_STEP_W'(product >>> 31);
+        end
+      end
+      if (step_q == STEP_W'(S_CENTRE + MULT_LATENCY)) begin
+        centre_decim_q <= 42'(product);
+      end
+      if (step_q == STEP_W'(S_CARRIER + MULT_LATENCY)) begin
+        den_q <= DEN_W'(product >>> 24);
+      end
+      if (step_q == STEP_W'(S_LIMIT + MULT_LATENCY)) begin
+        limit_decim_q <= 33'(product);
+      end
+    end
+  end
+
+  // Divide the rate constant by R^2 fc
+  logic             divide_valid;
+  logic [NUM_W-1:0] quotient;
+
+  ctr_div #(
+      .N_W(NUM_W),
+      .D_W(DEN_W)
+  ) u_div (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (busy_q && step_q == STEP_W'(S_DIVIDE)),
+      .numerator_i  (RATE_NUMERATOR),
+      .denominator_i(den_q),
+      .valid_o      (divide_valid),
+      .quotient_o   (quotient)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (busy_q && step_q == STEP_W'(S_QUOTIENT)) begin
+      quotient_q <= (quotient[NUM_W-1:QUOTIENT_W] != '0) ? '1 : quotient[QUOTIENT_W-1:0];
+    end
+  end
+
+  // Find the bins inside the Doppler limit, adding the low 25 bits first
+  logic               high_borrow;
+  logic               low_carry;
+  logic               high_borrow_q;
+  logic               low_carry_q;
+  logic signed [17:0] high_sum;
+  logic signed [17:0] low_sum;
+  logic signed [42:0] twice_centre;
+  logic signed [42:0] limit_wide;
+
+  assign twice_centre = {centre_decim_q, 1'b0};
+  assign limit_wide = 43'(limit_decim_q);
+  assign high_borrow = limit_wide[24:0] < twice_centre[24:0];
+  assign low_carry = limit_wide[24:0] > ~twice_centre[24:0];
+  assign high_sum = limit_wide[42:25] - twice_centre[42:25] - 18'(high_borrow_q);
+  assign low_sum = limit_wide[42:25] + twice_centre[42:25] + 18'(low_carry_q);
+
+  always_ff @(posedge clk_i) begin
+    if (busy_q && step_q == STEP_W'(S_RANGE)) begin
+      high_borrow_q <= high_borrow;
+      low_carry_q   <= low_carry;
+    end
+    if (busy_q && step_q == STEP_W'(S_RANGE + 1)) begin
+      bin_high_o <= (high_sum > 18'sd128) ? 9'sd128 : (high_sum < -18'sd129) ? -9'sd129 :
+                    9'(high_sum);
+      bin_low_o <= (low_sum > 18'sd129) ? -9'sd129 : (low_sum < -18'sd128) ? 9'sd128 : -9'(low_sum);
+    end
+  end
+
+  // Step the bin shift of each hypothesis by an accumulator
+  logic [4:0] hypothesis;
+  logic       hypothesis_step;
+
+  assign hypothesis = 5'(step_q - STEP_W'(S_HYPOTHESIS + 1));
+  assign hypothesis_step = busy_q && step_q > STEP_W'(S_HYPOTHESIS) &&
+      step_q <= STEP_W'(S_HYPOTHESIS + MAX_HYPOTHESES);
+
+  for (genvar k = 0; k < MAX_BURSTS; k++) begin : g_hypothesis
+    logic signed [ACC_W-1:0] acc_q;
+    logic signed [ACC_W-1:0] rounded;
+    logic signed [      5:0] shift;
+
+    assign rounded = acc_q + ACC_W'(1 << 23);
+    assign shift   = -6'(rounded >>> 24);
+
+    always_ff @(posedge clk_i) begin
+      if (busy_q && step_q == STEP_W'(S_HYPOTHESIS)) begin
+        acc_q <= -(ACC_W'(rate_step_q[k]) <<< 3);
+      end else if (hypothesis_step) begin
+        acc_q <= acc_q + ACC_W'(rate_step_q[k]);
+      end
+    end
+
+    for (genvar h = 0; h < MAX_HYPOTHESES; h++) begin : g_select
+      always_ff @(posedge clk_i) begin
+        if (hypothesis_step && hypothesis == 5'(h)) begin
+          select_o[k][h] <= (shift > 6'sd3) ? 3'(2 * SHIFT_MAX) :
+                            (shift < -6'sd3) ? 3'd0 : 3'(shift + 6'sd3);
+        end
+      end
+    end
+  end
+
+  // The assertions sample rst_ni in their disable clause, which lint takes
+  // for a synchronous use of the asynchronous reset. Waive it here only.
+  // verilator lint_off SYNCASYNCNET
+  // Check the divider timing and the settings
+  `CTR_ASSERT(quotient_on_time, divide_valid |-> busy_q && step_q == STEP_W'(S_QUOTIENT))
+  `CTR_ASSERT(start_when_idle, start_i |-> !busy_q)
+  `CTR_ASSERT(bursts_range, start_i |-> bursts_i >= 3'd1 && bursts_i <= 3'(MAX_BURSTS))
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
