@@ -1,0 +1,486 @@
+Tracking bank
+=============
+
+The tracking bank (``ctr_track``) keeps the state of the 24 tracking channels
+and runs every channel through one pipelined fixed-point datapath. For each
+correlator result it writes the window's record, updates the channel's
+predictor, opens the channel's next window and sends the NCO update for that
+window's slot. It also starts and stops channels, accepts hand-offs from the
+scheduler and offers the windows of acquiring channels to the scheduler.
+
+Channel *c* uses slot *c* and window buffer *c*. A channel has at most one
+window outstanding, from the cycle its window is queued for opening until the
+record of that window has been written. A new window is opened only while the
+result of the previous one is processed, so records leave in window order.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 64
+
+   * - Port
+     - Dir
+     - Description
+   * - ``now_i``
+     - in
+     - Present sample time, used only when a channel is enabled
+   * - ``chan_cfg_i``, ``chan_owner_i``
+     - in
+     - Active channel configuration and owner client of every channel
+   * - ``carrier_freq_i``
+     - in
+     - Carrier frequency *f*\ :sub:`c` in Hz
+   * - ``cfg_pending_i``
+     - in
+     - A shadow configuration waits for the channel's epoch
+   * - ``cfg_epoch_valid_o``, ``cfg_epoch_channel_o``
+     - out
+     - Configuration epoch of a channel, one cycle per correlator result
+   * - ``chan_busy_o``
+     - out
+     - The channel has a window outstanding or an enable in progress
+   * - ``chan_lock_o``, ``chan_generation_o``
+     - out
+     - Lock state and generation of every channel
+   * - ``result_valid_i``, ``result_ready_o``, ``result_i``
+     - in
+     - Correlator results of tracking windows, in close order
+   * - ``handoff_valid_i``, ``handoff_ready_o``, ``handoff_i``
+     - in
+     - Verified acquisitions from the scheduler
+   * - ``handoff_ack_valid_o``, ``handoff_ack_o``
+     - out
+     - Answer to each hand-off, always accepted
+   * - ``open_valid_o``, ``open_ready_i``, ``open_o``
+     - out
+     - Window descriptors for slots 0 to 23
+   * - ``abort_valid_o``, ``abort_slot_o``
+     - out
+     - Abort of a slot's armed window, always accepted
+   * - ``acq_window_valid_o``, ``acq_window_o``
+     - out
+     - Windows of acquiring channels, always accepted
+   * - ``update_valid_o``, ``update_o``
+     - out
+     - NCO updates for slots 0 to 23, always accepted
+   * - ``record_valid_o``, ``record_client_o``, ``record_o``
+     - out
+     - Records, always accepted
+   * - ``lock_lost_valid_o``, ``lock_lost_channel_o``
+     - out
+     - Loss of lock of a channel, one cycle
+
+Notation
+--------
+
+All quantities are integers. ``>>`` is an arithmetic shift right, that is a
+division rounded towards minus infinity. ``wrapN(x)`` keeps the low *N* bits
+of *x* and reads them as signed, ``sat32(x)`` limits *x* to
+-2\ :sup:`31` to 2\ :sup:`31` - 1, and ``sN(x)`` reads the *N*-bit value *x*
+as signed. Products are exact. Times of arrival are 48.6 fixed point
+(1/64 input sample) and wrap at 2\ :sup:`54`, and sample times wrap at
+2\ :sup:`48`. ``time_reached(a, b)`` is true when ``s48(a - b)`` is not
+negative.
+
+The constants are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Name
+     - Value
+   * - *fs*
+     - 28,125,000 input samples per second
+   * - ``EPOCH``
+     - 4,096 input samples
+   * - ``settle(R)``
+     - 20 *R* input samples, for decimation *R*
+   * - ``LEAD``
+     - 64 input samples
+   * - ``MAX_PASSES``
+     - 255
+   * - *K*
+     - min(floor(*fs* 2\ :sup:`32` / *f*\ :sub:`c`), 2\ :sup:`31` - 1)
+   * - ``C_DOPPLER``
+     - 109,863,281 (*fs* 1,000 / 2\ :sup:`8`, rounded down)
+   * - ``C_RATE``
+     - 184,172,677 (*fs*\ :sup:`2` 1,000 / 2\ :sup:`32`, rounded)
+
+The settling time covers the channelizer's CIC and FIR group delay of
+17 *R* + 1 input samples with a margin of 3 *R* - 1. *K* is computed by the
+shared divider after reset and whenever ``carrier_freq_i`` changes, and it
+is valid 60 cycles later. It is 0 until the first division after
+reset ends, so you must write the carrier frequency before you enable a
+channel, and you should change it only while every channel is disabled.
+
+Channel state
+-------------
+
+Each channel has an entry in a 24-entry state RAM and a few flops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 70
+
+   * - Name
+     - Width
+     - Meaning
+   * - *T*
+     - u54
+     - Predicted preamble start of the outstanding window, 48.6 samples
+   * - *F*
+     - s48
+     - Predicted Doppler at *T*, NCO frequency word with 16 more fraction
+       bits (2\ :sup:`-48` cycle per sample)
+   * - *W*
+     - s32
+     - Predicted Doppler rate at *T*, NCO rate word (2\ :sup:`-64` cycle per
+       sample squared)
+   * - *J*
+     - s32
+     - Change of *W* over one burst period, NCO rate word units
+   * - ``seq``
+     - u32
+     - Sequence number of the outstanding window
+   * - ``misses``
+     - u8
+     - Consecutive misses, saturating at 255
+   * - ``hits``
+     - u2
+     - Measurements since the channel entered pull-in
+   * - ``win_handoff``, ``win_retuned``
+     - 1 each
+     - Flags of the outstanding window (first after a hand-off, first after
+       a new configuration)
+   * - *T*\ :sub:`h`, *F*\ :sub:`h`, *W*\ :sub:`h`, ``seq_h``
+     - u54, s48, s32, u32
+     - Predicted state and sequence number of a pending hand-off window
+   * - ``running``, ``pending_h``
+     - 1 each (flops)
+     - The channel is enabled, a hand-off is pending
+   * - ``lock``, ``generation``
+     - 2 and 4 (flops)
+     - Lock state and generation, visible on ``chan_lock_o`` and
+       ``chan_generation_o``
+   * - ``outstanding``
+     - 1 (flop)
+     - The channel has a window outstanding, visible on ``chan_busy_o``
+
+A channel that is not running shows lock state ``LOCK_ACQUIRING``.
+
+Propagation
+-----------
+
+The predictor moves a state (*T*, *F*, *W*, *J*) forward by a step of *s*
+input samples, where *s* is the burst period ``chan_cfg.period`` (unsigned) or
+0. The time of arrival is carrier aided: the burst period is shortened by the
+carrier phase advance over the step, converted to samples with *fs* /
+*f*\ :sub:`c`.
+
+.. code-block:: text
+
+   a    = W + ((J * 21845) >> 16)
+   phi  = ((F * s) >> 32) + ((a * s * s) >> 49)       carrier advance, 2^-16 cycle
+   d    = (phi * K) >> 42                            delay, 1/64 sample
+   T'   = (T + 64 s - d) mod 2^54
+   F'   = wrap48(F + (((2 W + J) * s) >> 17))
+   W'   = wrap32(W + J)   if s != 0, else W
+   J'   = J
+
+*phi* is the integral of the cubic frequency model *F* + *W* *t* +
+*J* *t*\ :sup:`2` / (2 *s*) over the step, with 1/3 approximated by
+21,845 / 65,536. With *s* = 0 the state is unchanged.
+
+Processing a result
+-------------------
+
+The bank takes a correlator result for channel *c* = ``close.window.channel``.
+In the cycle after it takes the result it asserts ``cfg_epoch_valid_o`` with
+``cfg_epoch_channel_o`` = *c* and samples ``cfg_pending_i[c]``. It reads
+``chan_cfg_i[c]`` from the second cycle after that, so every rule below uses
+the configuration that is active after the epoch.
+
+A result of a channel that is not running (it was disabled while the window
+was outstanding) yields its record, clears ``outstanding`` and does nothing
+else. For a running channel the steps below are taken in this order.
+
+Measurement
+~~~~~~~~~~~
+
+The window is measured when ``status`` is ``CORR_OK``, ``cn0`` is at least
+``chan_cfg.lock_threshold`` and the lock state is not ``LOCK_ACQUIRING``.
+Otherwise it is a miss. With *g*\ :sub:`t`, *g*\ :sub:`f` and
+*g*\ :sub:`r` the unsigned gains ``gain_time``, ``gain_freq`` and
+``gain_rate``, a measurement corrects the state:
+
+.. code-block:: text
+
+   et = sat32(s54(toa - T))
+   ef = resid_freq
+   T  = (T + ((et * gt) >> 16)) mod 2^54
+   F  = wrap48(F + ef * gf)
+   W  = wrap32(W + ((ef * gr) >> 2))
+   J  = wrap32(J + ((ef * gr) >> 5))
+
+On a miss the state is kept and the channel coasts. So *g*\ :sub:`t` and
+*g*\ :sub:`f` are fractions in units of 2\ :sup:`-16`, and the rate gain
+that removes a frequency error within one period *P* is about 2\ :sup:`34`
+/ *P*. The jerk term always takes 1/8 of the rate correction.
+
+Lock state and misses
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - State
+     - Measured
+     - Miss
+   * - ``LOCK_ACQUIRING``
+     - (never measured)
+     - stays
+   * - ``LOCK_PULL_IN``
+     - ``hits`` + 1, to ``LOCK_TRACKING`` at the second
+     - stays
+   * - ``LOCK_TRACKING``
+     - stays
+     - to ``LOCK_COASTING``
+   * - ``LOCK_COASTING``
+     - to ``LOCK_TRACKING``
+     - stays
+
+A measurement clears ``misses``, and a miss of a channel that is not
+acquiring adds one to it. When a miss makes ``misses`` reach
+``chan_cfg.miss_limit`` (a limit of 0 never does), the channel loses lock:
+the state becomes ``LOCK_ACQUIRING``, ``lock_lost_valid_o`` is pulsed for *c*
+with the record, the generation changes, *J* is set to 0 and ``misses`` and
+``hits`` are cleared after the record is written. The search centre, rate
+centre and window grid are then the last prediction (*T*, *F*, *W*).
+
+Configuration epoch
+~~~~~~~~~~~~~~~~~~~
+
+When ``cfg_pending_i[c]`` was high at the epoch, the generation changes and
+the next window carries the retuned flag. If the channel was acquiring before
+this result, acquisition restarts from the new settings: *F* =
+``centre_freq`` × 2\ :sup:`16`, *W* = ``centre_rate``, *J* = 0, and a pending
+hand-off is dropped. *T* is kept, so the grid goes on.
+
+The generation changes by one for each result however many of these rules
+apply (loss of lock, configuration epoch).
+
+Next window
+~~~~~~~~~~~
+
+The state is propagated by one period (*s* = *P*), except when the channel is
+acquiring, a hand-off is pending and ``seq_h`` = ``seq`` + 1. Then the hand-off
+state (*T*\ :sub:`h`, *F*\ :sub:`h`, *W*\ :sub:`h`, *J* = 0) is taken with
+*s* = 0, the lock state becomes ``LOCK_PULL_IN`` with ``hits`` = 0, the
+pending hand-off is cleared and the window carries the hand-off flag.
+
+With *R* = ``chan_cfg.corr.decim`` and *h* = ``chan_cfg.corr.offsets`` >> 1,
+the window and its NCO update are:
+
+.. code-block:: text
+
+   E      = close.close_time + EPOCH            update epoch
+   start  = ((T' + 32) >> 6) - h * R            mod 2^48
+   Tn     = T' >> 6
+   fE     = wrap48(F' - ((W' * sat32(s48(Tn - E))) >> 16))
+   fS     = wrap48(F' - ((W' * sat32(s48(Tn - start))) >> 16))
+
+If ``time_reached(start, E + settle(R))`` is false, the window would start
+before the slot has settled after the update. The state is then propagated by
+one more period and the test is repeated. Each skipped period yields no window
+and no record and does not advance ``seq``. After ``MAX_PASSES`` skipped
+periods the window is opened where it is.
+
+The window descriptor has ``slot`` = ``channel`` = ``buffer`` = *c*,
+``client`` = ``chan_owner_i[c]``, ``generation`` = the new generation,
+``seq`` = ``seq`` + 1, ``kind`` = ``WIN_EMPTY`` when the new lock state is
+``LOCK_ACQUIRING`` and ``WIN_TRACK`` otherwise, ``burst`` = 0, ``start``,
+``length`` = ``offsets`` + 255 and ``cfg`` = ``chan_cfg.corr``. The NCO update
+has ``slot`` = *c*, ``epoch`` = *E*, ``freq`` = low 32 bits of fE >> 16,
+``rate`` = *W'* and ``decim`` = *R*.
+
+The window of an acquiring channel without a pending hand-off is also sent on
+``acq_window_o`` with ``centre_freq`` = low 32 bits of fS >> 16 and
+``centre_rate`` = *W'*, the words valid at the window's start.
+
+The state RAM then holds (*T'*, *F'*, *W'*, *J'*) and the new ``seq``.
+
+Records
+-------
+
+Every result yields one record, ``record_client_o`` = ``close.window.client``.
+Let *m* be the measurement flag above. For a channel that is not running,
+*m* is true when ``status`` is ``CORR_OK`` and ``cn0`` reaches the lock
+threshold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Field
+     - Value
+   * - ``toa``
+     - ``toa`` of the result if *m*, else *T* before the update (``toa`` of
+       the result for a channel that is not running)
+   * - ``channel``
+     - *c*
+   * - ``lock_state``
+     - Lock state after the update, ``LOCK_ACQUIRING`` for a channel that
+       is not running
+   * - ``miss_reason``
+     - ``MISS_NONE`` if *m*. Otherwise by ``status``: ``CORR_OK`` gives
+       ``MISS_LOW_CN0`` (``MISS_ACQUIRING`` while acquiring), ``CORR_EDGE``
+       ``MISS_EDGE``, ``CORR_EMPTY`` ``MISS_ACQUIRING``, ``CORR_UNSETTLED``
+       ``MISS_NOT_SETTLED``, and ``CORR_ABORTED`` or any other value
+       ``MISS_ABORTED``
+   * - ``doppler``
+     - sat32((*x* ``C_DOPPLER`` + 2\ :sup:`23`) >> 24) in mHz, with *x* =
+       ``nco.freq`` + ``resid_freq`` if *m*, else *F* >> 16 before the
+       update (``nco.freq`` for a channel that is not running)
+   * - ``doppler_rate``
+     - (*W* ``C_RATE`` + 2\ :sup:`31`) >> 32 in mHz/s, with *W* after the
+       measurement correction (0 for a channel that is not running)
+   * - ``carrier_phase``
+     - With ``CARRIER_PHASE_EN`` and *m*: *p* below, else 0
+   * - ``cn0``
+     - ``cn0`` of the result
+   * - ``seq``
+     - ``close.window.seq``
+   * - ``flags``
+     - ``FLAG_MEASURED`` = *m*, ``FLAG_EDGE`` = (``status`` is
+       ``CORR_EDGE``), ``FLAG_PHASE_VALID`` = ``CARRIER_PHASE_EN`` and *m*,
+       ``FLAG_HANDOFF`` = ``win_handoff``, ``FLAG_RETUNED`` =
+       ``win_retuned`` (both 0 for a channel that is not running)
+   * - ``misses``
+     - ``misses`` after the update (0 for a channel that is not running)
+   * - ``reserved``
+     - 0
+
+The NCO latch of a window refers to input sample ``nco.sample_time``, the
+sample that completed the window's first decimated output, and not to the
+preamble. The carrier phase is therefore advanced from that sample to the
+preamble start ``toa`` with the latched frequency and rate before the
+correlator's angle is added. In cycles, 32.16:
+
+.. code-block:: text
+
+   dt = sat32(s54(toa - 64 nco.sample_time))          1/64 sample
+   p  = ((nco.cycles * 2^16 + (nco.phase >> 16))
+         + ((nco.freq * dt) >> 22)
+         + ((nco.rate * dt * dt) >> 61)
+         + angle) mod 2^48
+
+The second term is the frequency word times the elapsed time and the third
+half the rate word times its square, both moved to 2\ :sup:`-16` cycle.
+
+Acquiring channels
+------------------
+
+An acquiring channel has windows of kind ``WIN_EMPTY`` on the grid that the
+rules above give with no measurement, so they follow the search centre and
+rate centre. Each yields a record with ``MISS_ACQUIRING`` (or the miss reason
+of an aborted or unsettled window) and is offered on ``acq_window_o`` unless
+a hand-off is pending.
+
+Hand-off
+--------
+
+A hand-off for channel *c* is discarded, with ``handoff_ack_o.accepted`` = 0
+and ``seq`` = 0, when the channel is not running, is not acquiring, has a
+hand-off pending, or ``handoff_i.generation`` differs from its generation.
+
+Otherwise the bank looks for the first window after the outstanding one
+whose predicted start is at least *H* = ``handoff_time`` + ``EPOCH`` +
+``settle(R)``. It starts from *T* = ``toa``, *F* = ``freq`` × 2\ :sup:`16`,
+*W* = ``rate`` and *J* = 0 of the hand-off and a count *n* equal to ``seq``
+of the outstanding window, and repeats these steps:
+
+#. Propagate by one period (*s* = *P*) and compute ``start`` as for a window.
+#. If s54(*T'* - (*T*\ :sub:`o` + 32 *P*)) > 0, where *T*\ :sub:`o` is the
+   outstanding window's *T*, add one to *n*.
+#. Stop if that test was true and ``time_reached(start, H)``.
+
+The stopping state becomes the pending hand-off (*T*\ :sub:`h`,
+*F*\ :sub:`h`, *W*\ :sub:`h`, ``seq_h`` = *n*), the generation changes, and
+the ack has ``accepted`` = 1 and ``seq`` = *n*. Window *n* is then opened in
+pull-in from that state, after the windows before it have been processed as
+acquiring windows. If the loop has not stopped after ``MAX_PASSES`` + 1
+propagations, the hand-off is discarded.
+
+Note that the windows between the hand-off and window *n* are not offered to
+the scheduler, and that a configuration epoch of the acquiring channel before
+window *n* drops the pending hand-off although it was acknowledged.
+
+Enable and disable
+------------------
+
+A channel is started when ``chan_cfg_i[c].enable`` is high, the channel is
+not running and has no window outstanding. The generation changes, ``seq``
+is 0, ``misses`` and ``hits`` are 0, and the state is *T* = 64
+``chan_cfg.start``, *F* = ``centre_freq`` × 2\ :sup:`16`, *W* =
+``centre_rate``, *J* = 0. With ``warm`` = 0 the lock state is
+``LOCK_ACQUIRING``, and with ``warm`` = 1 it is ``LOCK_PULL_IN``, so an almanac
+prediction is tracked at once. The first window is built as in "Next window"
+with *s* = 0 and *E* = ``now_i`` + ``LEAD``, where ``now_i`` is sampled when
+the bank takes the enable. If it would start before *E* + ``settle(R)``, it
+moves by whole periods. Its sequence number is 0.
+
+A channel is stopped when ``chan_cfg_i[c].enable`` is low and the channel is
+running. The generation changes, the lock state becomes ``LOCK_ACQUIRING``, a
+pending hand-off is dropped, and if a window is outstanding
+``abort_valid_o`` is pulsed for slot *c*. The outstanding window still yields
+its one record, with ``MISS_ABORTED`` when the abort reached it before it
+closed. A new enable waits until that record has been written.
+
+Order of inputs
+---------------
+
+The datapath takes at most one input per cycle, in this priority:
+
+#. a state still being propagated (skipped periods, hand-off search),
+#. the correlator result at the head of its stream,
+#. the hand-off,
+#. a stop, lowest channel first,
+#. a start, lowest channel first.
+
+An input is taken only if no other input of its channel is in the datapath,
+so two updates of one channel never overlap. A held result or hand-off stalls
+its stream until the channel's earlier input has left. The datapath accepts
+an input in every cycle, so its initiation interval is one cycle, and its
+latency is fixed:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Output
+     - Cycles after the input is taken
+   * - ``cfg_epoch_valid_o``
+     - 1
+   * - Record and loss-of-lock pulse
+     - 19
+   * - Window (queued), NCO update, acquisition window, ack, abort
+     - 53, plus 52 for each further propagation
+
+Records leave in the order the results were taken. The other outputs of
+different channels can leave in another order than their inputs, because a
+hand-off search or a skipped period takes extra passes, so an ack must be
+matched to its hand-off by channel. The records, NCO updates, aborts,
+acquisition windows, acks and loss-of-lock pulses are always accepted. Window descriptors pass a 24-entry queue, which
+cannot overflow because a channel queues its next window only after its
+previous one was taken. The queue delivers in order, so a descriptor that the
+window capture does not accept holds back those behind it. In normal
+operation this does not happen, because a channel's next window is queued
+only after the close of its previous one was delivered.
+
+Reset clears the channel flags, the queue and the datapath. The state RAM is
+not cleared, because a channel reads it only after a start has written it.
+The bank takes no input in reset and in the first cycle after it.

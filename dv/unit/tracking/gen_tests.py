@@ -1,0 +1,539 @@
+#!/usr/bin/env python3
+"""Write stimulus and expected outputs of the tracking bank unit tests."""
+
+import argparse
+import os
+import random
+
+import track_model as tm
+
+FC = 1_616_000_000
+CN0_GOOD = 45 * 256
+
+
+class Truth:
+    """Burst arrival times and Doppler of one satellite."""
+
+    def __init__(self, t0, period, doppler_hz, rate_hz_s):
+        self.t0 = t0
+        self.period = period
+        self.doppler_hz = doppler_hz
+        self.rate_hz_s = rate_hz_s
+        self.toas = [float(t0)]
+
+    def doppler_at(self, t):
+        return self.doppler_hz + self.rate_hz_s * (t - self.t0) / tm.FS
+
+    def word_at(self, t):
+        return self.doppler_at(t) * 2**32 / tm.FS
+
+    def burst_near(self, t):
+        while self.toas[-1] < t + self.period:
+            last = self.toas[-1]
+            mid = last + self.period / 2
+            self.toas.append(last + self.period * (1 - self.doppler_at(mid) / FC))
+        return min(self.toas, key=lambda x: abs(x - t))
+
+
+class Scenario:
+    def __init__(self, name, seed, carrier_phase):
+        self.name = name
+        self.rng = random.Random(seed)
+        self.bank = tm.Bank(carrier_phase)
+        self.stim = []
+        self.exp = []
+        self.segment = 0
+        self.now = 1000
+        self.active = [tm.Config() for _ in range(tm.NUM_CHANNELS)]
+        self.shadow = [None] * tm.NUM_CHANNELS
+        self.window = [None] * tm.NUM_CHANNELS
+        self.update = [None] * tm.NUM_CHANNELS
+        self.truth = [None] * tm.NUM_CHANNELS
+        self.acq_windows = []
+        self.records = []
+        self.acks = []
+        self.lost = []
+
+    # Output bookkeeping
+    def emit(self, outputs):
+        for stream, key, values in outputs:
+            if stream == "rec":
+                key = values.get("client", 0)
+                self.records.append(values)
+            elif stream == "ack":
+                self.acks.append(values)
+            elif stream == "lost":
+                self.lost.append(key)
+            elif stream == "open":
+                self.window[key] = values
+            elif stream == "upd":
+                self.update[key] = values
+            elif stream == "acqw":
+                self.acq_windows.append(values)
+            self.exp.append("{} {} {} {}".format(stream, self.segment, key,
+                                                  tm.encode(stream, values)))
+
+    # Register model: CTRL at once, the rest shadowed while busy
+    def write_cfg(self, c, cfg, wait=400):
+        ch = self.bank.ch[c]
+        self.stim.append("cfg {:x} {:x} {:x} {:x} {:x} {:x} {:x} {:x} {:x} {:x} {:x} {:x} {:x} {:x} "
+                         "{:x} {:x} {:x}".format(
+                             c, cfg.enable, cfg.warm, cfg.preamble, cfg.preamble_len, cfg.decim,
+                             cfg.offsets, cfg.period, cfg.start, tm.mask(cfg.centre_freq, 32),
+                             tm.mask(cfg.centre_rate, 32), cfg.lock_threshold, cfg.miss_limit,
+                             cfg.gain_time, cfg.gain_freq, cfg.gain_rate, cfg.owner))
+        old = self.active[c]
+        if ch.outstanding:
+            self.shadow[c] = cfg
+            self.active[c] = old.copy(enable=cfg.enable, warm=cfg.warm)
+        else:
+            self.shadow[c] = None
+            self.active[c] = cfg
+        self.settle_enable(c)
+        self.wait(wait)
+
+    def settle_enable(self, c):
+        ch = self.bank.ch[c]
+        cfg = self.active[c]
+        if cfg.enable and not ch.running and not ch.outstanding:
+            out, _ = self.bank.start(c, cfg, self.now)
+            self.emit(out)
+        elif not cfg.enable and ch.running:
+            self.emit(self.bank.stop(c))
+
+    def wait(self, cycles):
+        self.stim.append("wait {:x}".format(cycles))
+
+    def set_now(self, now):
+        self.now = now
+        self.stim.append("now {:x}".format(now))
+
+    def carrier(self, fc):
+        self.bank.set_carrier(fc)
+        self.stim.append("carrier {:x}".format(fc))
+        self.wait(200)
+
+    # Correlator result for the channel's outstanding window
+    def result(self, c, status=tm.CORR_OK, cn0=CN0_GOOD, toa_noise=6, freq_noise=3, wait=300,
+               toa_shift=0):
+        window = self.window[c]
+        update = self.update[c]
+        decim = window["decim"]
+        start = window["start"]
+        close_time = tm.mask(start + (window["length"] + 20) * decim, 48)
+        sample_time = tm.mask(start + 17 * decim + 1, 48)
+        dt = tm.wrap(sample_time - update["epoch"], 48)
+        nco_freq = tm.wrap(update["freq"] + ((tm.wrap(update["rate"], 32) * dt) >> 32), 32)
+        res = dict(window=window, close_time=close_time, nco_sample_time=sample_time,
+                   nco_phase=self.rng.getrandbits(32), nco_cycles=self.rng.getrandbits(32),
+                   nco_freq=nco_freq, nco_rate=tm.wrap(update["rate"], 32), status=status,
+                   toa=0, resid=0, angle=0, cn0=0)
+        truth = self.truth[c]
+        if status in (tm.CORR_OK, tm.CORR_EDGE) and truth is not None:
+            centre = start + (window["offsets"] >> 1) * decim
+            burst = truth.burst_near(centre) + toa_shift
+            res["toa"] = tm.mask(int(round(burst * 64)) + self.rng.randint(-toa_noise, toa_noise),
+                                 54)
+            res["resid"] = tm.wrap(int(round(truth.word_at(burst))) - nco_freq
+                                   + self.rng.randint(-freq_noise, freq_noise), 32)
+            res["angle"] = self.rng.getrandbits(16)
+            res["cn0"] = cn0
+        elif status == tm.CORR_OK:
+            res["toa"] = tm.mask((start + 8 * decim) * 64 + self.rng.randint(0, 63), 54)
+            res["resid"] = self.rng.randint(-500, 500)
+            res["angle"] = self.rng.getrandbits(16)
+            res["cn0"] = cn0
+        self.stim.append("result {} {:x} {:x} {:x} {:x} {:x} {:x} {:x} {:x} {:x} {:x} {:x} "
+                         "{:x}".format(tm.encode("open", window), close_time, start, sample_time,
+                                       res["nco_phase"], res["nco_cycles"],
+                                       tm.mask(res["nco_freq"], 32), tm.mask(res["nco_rate"], 32),
+                                       status, res["toa"], tm.mask(res["resid"], 32),
+                                       res["angle"], res["cn0"]))
+        cfg_pending = self.shadow[c] is not None
+        if cfg_pending:
+            self.active[c] = self.shadow[c].copy(enable=self.active[c].enable,
+                                                 warm=self.active[c].warm)
+            self.shadow[c] = None
+        out, _ = self.bank.result(res, self.active[c], cfg_pending)
+        for item in out:
+            if item[0] == "rec":
+                item[2]["client"] = window["client"]
+        self.emit(out)
+        if not self.bank.ch[c].running:
+            self.window[c] = None
+            self.settle_enable(c)
+        if wait:
+            self.wait(wait)
+        return res
+
+    def handoff(self, c, generation, handoff_time, toa, freq, rate, wait=3000):
+        self.stim.append("handoff {:x} {:x} {:x} {:x} {:x} {:x} {:x}".format(
+            c, generation, handoff_time, toa, tm.mask(freq, 32), tm.mask(rate, 32), CN0_GOOD))
+        self.emit(self.bank.handoff(dict(channel=c, generation=generation,
+                                         handoff_time=handoff_time, toa=toa, freq=freq,
+                                         rate=rate), self.active[c]))
+        self.wait(wait)
+
+    def reset(self, cycles=5):
+        self.stim.append("reset {:x}".format(cycles))
+        self.segment += 1
+        self.bank.reset()
+        self.bank.set_carrier(self.fc)
+        self.active = [tm.Config() for _ in range(tm.NUM_CHANNELS)]
+        self.shadow = [None] * tm.NUM_CHANNELS
+        self.window = [None] * tm.NUM_CHANNELS
+
+    def write(self, folder):
+        self.stim.append("end")
+        with open(os.path.join(folder, self.name + ".stim"), "w") as handle:
+            handle.write("\n".join(self.stim) + "\n")
+        with open(os.path.join(folder, self.name + ".exp"), "w") as handle:
+            handle.write("\n".join(self.exp) + ("\n" if self.exp else ""))
+
+
+def rate_word(hz_per_s):
+    return int(round(hz_per_s * 2**64 / tm.FS**2))
+
+
+def freq_word(hz):
+    return int(round(hz * 2**32 / tm.FS))
+
+
+def tracking_cfg(period, start, doppler_hz, rate_hz_s, warm=1, **kwargs):
+    cfg = tm.Config(enable=1, warm=warm, preamble=0x9a3c_55f0_0ff0_c3a5, preamble_len=48,
+                    decim=64, offsets=16, period=period, start=start,
+                    centre_freq=freq_word(doppler_hz), centre_rate=rate_word(rate_hz_s),
+                    lock_threshold=35 * 256, miss_limit=3, gain_time=32768, gain_freq=32768,
+                    gain_rate=int(0.1 * 4 * 2**32 / period), owner=1)
+    return cfg.copy(**kwargs)
+
+
+def start_scenario(name, seed, carrier_phase):
+    sc = Scenario(name, seed, carrier_phase)
+    sc.fc = FC
+    sc.carrier(FC)
+    sc.set_now(1000)
+    return sc
+
+
+def test_warm_ramp(seed, carrier_phase):
+    """Warm start, pull-in and tracking of a Doppler ramp."""
+    sc = start_scenario("warm_ramp", seed, carrier_phase)
+    period = 60_000
+    truth = Truth(40_000, period, 21_500.0, -310.0)
+    sc.truth[3] = truth
+    sc.write_cfg(3, tracking_cfg(period, 40_000, 21_480.0, 0.0, owner=2))
+    for _ in range(40):
+        sc.result(3)
+    errors = [abs(tm.wrap(r["doppler"], 32) / 1000 - truth.doppler_at(r["toa"] / 64))
+              for r in sc.records[-10:]]
+    assert max(errors) < 5.0, errors
+    assert sc.records[-1]["lock_state"] == tm.TRACKING
+
+    # Saturate the time and phase differences
+    sc.result(3, toa_shift=3e9, wait=20_000)
+    sc.result(3, toa_shift=-3e9, wait=20_000)
+    return sc
+
+
+def test_skip(seed, carrier_phase):
+    """A period shorter than window, epoch and settling skips periods."""
+    sc = start_scenario("skip", seed, carrier_phase)
+    period = 12_000
+    sc.truth[4] = Truth(30_000, period, -5_000.0, 50.0)
+    sc.write_cfg(4, tracking_cfg(period, 30_000, -5_000.0, 50.0, owner=0, gain_rate=2000))
+    seqs = []
+    for _ in range(8):
+        sc.result(4)
+        seqs.append(sc.window[4]["seq"])
+    assert seqs == list(range(1, 9)), seqs
+
+    # A carrier far below the band saturates the carrier constant
+    sc.carrier(1_000_000)
+    for _ in range(2):
+        sc.result(4)
+    return sc
+
+
+def test_loss(seed, carrier_phase):
+    """Misses, coasting, loss of lock and the re-acquisition grid."""
+    sc = start_scenario("loss", seed, carrier_phase)
+    period = 50_000
+    sc.truth[5] = Truth(25_000, period, 35_000.0, 380.0)
+    sc.write_cfg(5, tracking_cfg(period, 25_000, 35_010.0, 380.0, owner=3, miss_limit=3))
+    for _ in range(8):
+        sc.result(5)
+    sc.result(5, status=tm.CORR_EDGE)
+    sc.result(5)
+    sc.result(5, cn0=20 * 256)
+    sc.result(5, status=tm.CORR_UNSETTLED)
+    sc.result(5, status=tm.CORR_EDGE)
+    assert sc.lost == [5], sc.lost
+    for _ in range(6):
+        sc.result(5, status=tm.CORR_EMPTY)
+    assert len(sc.acq_windows) >= 6
+    # The grid follows the last prediction, so the burst stays inside the window
+    for acq in sc.acq_windows[-6:]:
+        window = acq["window"]
+        burst = sc.truth[5].burst_near(window["start"] + 8 * 64)
+        assert window["start"] <= burst <= window["start"] + 16 * 64, (window["start"], burst)
+    return sc
+
+
+def test_handoff(seed, carrier_phase):
+    """Cold start, hand-offs with and without a generation match, pull-in."""
+    sc = start_scenario("handoff", seed, carrier_phase)
+    period = 50_000
+    truth = Truth(30_000, period, -12_000.0, 150.0)
+    sc.truth[7] = truth
+    cfg = tracking_cfg(period, 30_000, -12_300.0, 0.0, warm=0, owner=1)
+    sc.write_cfg(7, cfg)
+    sc.truth[8] = Truth(33_000, period, 9_000.0, 0.0)
+    sc.write_cfg(8, tracking_cfg(period, 33_000, 9_000.0, 0.0, warm=1, owner=1))
+    for _ in range(3):
+        sc.result(7, status=tm.CORR_EMPTY)
+        sc.result(8)
+
+    # Stale generation, then a channel that is not acquiring
+    generation = sc.bank.ch[7].generation
+    last = sc.window[7]
+    burst = truth.burst_near(last["start"] - period + 8 * 64)
+    sc.handoff(7, (generation + 1) & 15, last["start"], int(burst * 64),
+               freq_word(truth.doppler_at(burst)), rate_word(150.0))
+    sc.handoff(8, sc.bank.ch[8].generation, last["start"], int(burst * 64), 0, 0)
+    assert [a["accepted"] for a in sc.acks] == [0, 0]
+
+    # Matching hand-off from a burst two windows back
+    burst = truth.burst_near(last["start"] - 2 * period + 8 * 64)
+    handoff_time = tm.mask(int(burst) + 3 * period // 2, 48)
+    sc.handoff(7, generation, handoff_time, int(round(burst * 64)),
+               freq_word(truth.doppler_at(burst)), rate_word(150.0))
+    assert sc.acks[-1]["accepted"] == 1
+    target = sc.acks[-1]["seq"]
+    sc.handoff(7, sc.bank.ch[7].generation, handoff_time, int(burst * 64), 0, 0)
+    assert sc.acks[-1]["accepted"] == 0
+    while sc.window[7]["seq"] < target:
+        sc.result(7, status=tm.CORR_EMPTY)
+    assert sc.window[7]["kind"] == tm.WIN_TRACK
+    for _ in range(8):
+        sc.result(7)
+    assert sc.records[-1]["lock_state"] == tm.TRACKING
+
+    # An acknowledged hand-off dropped by a configuration epoch
+    truth = Truth(36_000, period, 3_000.0, 0.0)
+    sc.truth[12] = truth
+    cfg = tracking_cfg(period, 36_000, 3_200.0, 0.0, warm=0, owner=2)
+    sc.write_cfg(12, cfg)
+    for _ in range(2):
+        sc.result(12, status=tm.CORR_EMPTY)
+    last = sc.window[12]
+    burst = truth.burst_near(last["start"] - period + 8 * 64)
+    sc.handoff(12, sc.bank.ch[12].generation, tm.mask(int(burst) + period // 2, 48),
+               int(round(burst * 64)), freq_word(3_000.0), 0)
+    assert sc.acks[-1]["accepted"] == 1
+    sc.write_cfg(12, cfg.copy(centre_freq=freq_word(3_100.0)))
+    for _ in range(3):
+        sc.result(12, status=tm.CORR_EMPTY)
+    assert not sc.bank.ch[12].pending and sc.window[12]["kind"] == tm.WIN_EMPTY
+
+    # A hand-off for a channel that is not enabled
+    sc.handoff(13, 0, 0, 0, 0, 0)
+    assert sc.acks[-1]["accepted"] == 0
+    return sc
+
+
+def test_cfg_epoch(seed, carrier_phase):
+    """Configuration epochs of a tracking and of an acquiring channel."""
+    sc = start_scenario("cfg_epoch", seed, carrier_phase)
+    period = 50_000
+    sc.truth[2] = Truth(20_000, period, 1_000.0, -100.0)
+    cfg = tracking_cfg(period, 20_000, 1_000.0, -100.0, owner=0)
+    sc.write_cfg(2, cfg)
+    cfg_acq = tracking_cfg(period, 26_000, 4_000.0, 0.0, warm=0, owner=2)
+    sc.write_cfg(11, cfg_acq)
+    for _ in range(4):
+        sc.result(2)
+        sc.result(11, status=tm.CORR_EMPTY)
+    generation = sc.bank.ch[2].generation
+    sc.write_cfg(2, cfg.copy(decim=72, offsets=24, gain_time=16384, period=52_000,
+                             lock_threshold=30 * 256))
+    sc.write_cfg(11, cfg_acq.copy(centre_freq=freq_word(-3_000.0), centre_rate=rate_word(60.0)))
+    sc.result(2)
+    assert sc.bank.ch[2].generation == (generation + 1) & 15
+    assert sc.update[2]["decim"] == 72
+    sc.result(11, status=tm.CORR_EMPTY)
+    for _ in range(3):
+        sc.result(2)
+        sc.result(11, status=tm.CORR_EMPTY)
+    assert any(r["flags"] & tm.FLAG_RETUNED for r in sc.records)
+    return sc
+
+
+def test_disable(seed, carrier_phase):
+    """Disable with abort, a result after disable, and re-enable."""
+    sc = start_scenario("disable", seed, carrier_phase)
+    period = 50_000
+    sc.truth[9] = Truth(21_000, period, -30_000.0, -200.0)
+    cfg = tracking_cfg(period, 21_000, -30_000.0, -200.0, owner=3)
+    sc.write_cfg(9, cfg)
+    sc.truth[10] = Truth(24_000, period, 2_000.0, 0.0)
+    cfg10 = tracking_cfg(period, 24_000, 2_000.0, 0.0, owner=0, warm=0)
+    sc.write_cfg(10, cfg10)
+    for _ in range(4):
+        sc.result(9)
+        sc.result(10, status=tm.CORR_EMPTY)
+
+    # Abort the armed window and enable again before its record
+    sc.write_cfg(9, cfg.copy(enable=0))
+    sc.set_now(600_000)
+    sc.write_cfg(9, cfg.copy(enable=1, start=700_000))
+    assert sc.bank.ch[9].outstanding and not sc.bank.ch[9].running
+    sc.truth[9] = Truth(700_000, period, -30_000.0, -200.0)
+    sc.result(9, status=tm.CORR_ABORTED)
+    assert sc.bank.ch[9].running
+    for _ in range(3):
+        sc.result(9)
+
+    # Window closed before the disable: its record and nothing else
+    sc.write_cfg(10, cfg10.copy(enable=0))
+    sc.result(10, status=tm.CORR_OK)
+    assert not sc.bank.ch[10].outstanding
+    return sc
+
+
+def test_back_to_back(seed, carrier_phase):
+    """All 24 channels with results back to back."""
+    sc = start_scenario("back_to_back", seed, carrier_phase)
+    period = 60_000
+    for c in range(tm.NUM_CHANNELS):
+        t0 = 30_000 + 500 * c
+        sc.truth[c] = Truth(t0, period, -38_000.0 + 3_300.0 * c, -400.0 + 35.0 * c)
+        sc.write_cfg(c, tracking_cfg(period, t0, -38_000.0 + 3_300.0 * c, -400.0 + 35.0 * c,
+                                     owner=c % 4, warm=int(c % 3 != 0)), wait=0)
+    sc.wait(200)
+    for _ in range(5):
+        for c in range(tm.NUM_CHANNELS):
+            status = tm.CORR_OK if sc.window[c]["kind"] == tm.WIN_TRACK else tm.CORR_EMPTY
+            sc.result(c, status=status, wait=0)
+        sc.wait(400)
+    return sc
+
+
+def test_reset(seed, carrier_phase):
+    """Reset in mid-traffic and a start in the first cycle after it."""
+    sc = start_scenario("reset", seed, carrier_phase)
+    period = 60_000
+    for c in range(0, tm.NUM_CHANNELS, 3):
+        sc.truth[c] = Truth(30_000 + c, period, 1_000.0 * c, 10.0 * c)
+        sc.write_cfg(c, tracking_cfg(period, 30_000 + c, 1_000.0 * c, 10.0 * c, owner=1),
+                     wait=0)
+    sc.wait(200)
+    for c in range(0, tm.NUM_CHANNELS, 3):
+        sc.result(c, wait=0)
+    sc.wait(7)
+    sc.reset()
+    sc.truth[6] = Truth(80_000, period, 500.0, 0.0)
+    sc.write_cfg(6, tracking_cfg(period, 80_000, 500.0, 0.0, owner=2))
+    for _ in range(4):
+        sc.result(6)
+    return sc
+
+
+
+def random_cfg(rng, c, start):
+    """Channel settings with a period that sometimes forces skipped periods."""
+    decim = rng.choice([64, 64, 80, 128, 256])
+    offsets = rng.choice([8, 16, 32, 64])
+    busy = (offsets + 275) * decim + tm.EPOCH + 20 * decim
+    period = busy + rng.randint(-busy // 4, 60_000)
+    doppler = rng.uniform(-39_000.0, 39_000.0)
+    rate = rng.uniform(-400.0, 400.0)
+    cfg = tracking_cfg(period, start, doppler + rng.uniform(-20.0, 20.0), rate,
+                       warm=rng.randint(0, 1), owner=c % 4, decim=decim, offsets=offsets,
+                       miss_limit=rng.randint(1, 5),
+                       gain_rate=min(65_535, int(0.1 * 4 * 2**32 / period)))
+    return cfg, Truth(start, period, doppler, rate)
+
+
+def test_random(seed, carrier_phase):
+    """Random traffic on all channels: results, misses, retunes, stops and hand-offs."""
+    sc = start_scenario("random", seed, carrier_phase)
+    rng = random.Random(seed * 7919 + 17)
+    cfgs = [None] * tm.NUM_CHANNELS
+    for c in range(tm.NUM_CHANNELS):
+        cfgs[c], sc.truth[c] = random_cfg(rng, c, 40_000 + 1_000 * c)
+        sc.write_cfg(c, cfgs[c], wait=0)
+    sc.wait(200)
+    for _ in range(1200):
+        c = rng.randrange(tm.NUM_CHANNELS)
+        ch = sc.bank.ch[c]
+        action = rng.random()
+        if not ch.outstanding:
+            if action < 0.3:
+                sc.set_now(tm.mask(sc.now + rng.randint(0, 50_000), 48))
+                cfgs[c], sc.truth[c] = random_cfg(rng, c, tm.mask(sc.now + 60_000, 48))
+                sc.write_cfg(c, cfgs[c], wait=150)
+            continue
+        if action < 0.02 and ch.running:
+            sc.write_cfg(c, cfgs[c].copy(enable=0), wait=150)
+            continue
+        if action < 0.06 and ch.running:
+            cfgs[c] = cfgs[c].copy(gain_time=rng.randint(0, 65_535),
+                                   gain_freq=rng.randint(0, 65_535),
+                                   lock_threshold=rng.randint(30, 40) * 256,
+                                   centre_freq=freq_word(rng.uniform(-39_000.0, 39_000.0)),
+                                   offsets=rng.choice([8, 16, 32]))
+            sc.write_cfg(c, cfgs[c], wait=150)
+            continue
+        if action < 0.12 and ch.running and ch.lock == tm.ACQUIRING:
+            window = sc.window[c]
+            burst = sc.truth[c].burst_near(window["start"] - cfgs[c].period)
+            generation = ch.generation if rng.random() < 0.8 else (ch.generation + 3) & 15
+            sc.handoff(c, generation, tm.mask(window["start"] - rng.randint(0, 20_000), 48),
+                       int(round(burst * 64)), freq_word(sc.truth[c].doppler_at(burst)),
+                       rate_word(sc.truth[c].rate_hz_s), wait=rng.choice([0, 150]))
+            continue
+        if sc.window[c] is None:
+            status = tm.CORR_ABORTED
+        elif sc.window[c]["kind"] == tm.WIN_EMPTY:
+            status = rng.choice([tm.CORR_EMPTY] * 9 + [tm.CORR_ABORTED])
+        else:
+            status = rng.choice([tm.CORR_OK] * 12 + [tm.CORR_EDGE, tm.CORR_UNSETTLED])
+        cn0 = rng.choice([CN0_GOOD] * 6 + [25 * 256])
+        stale = not ch.running
+        sc.result(c, status=status, cn0=cn0, wait=150 if stale else rng.choice([0, 0, 60]))
+    sc.wait(2000)
+    return sc
+
+TESTS = {
+    "warm_ramp": test_warm_ramp,
+    "skip": test_skip,
+    "loss": test_loss,
+    "handoff": test_handoff,
+    "cfg_epoch": test_cfg_epoch,
+    "disable": test_disable,
+    "back_to_back": test_back_to_back,
+    "reset": test_reset,
+    "random": test_random,
+}
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", required=True,
+                        help="output folder, one subfolder for each carrier-phase build")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("tests", nargs="*", default=sorted(TESTS))
+    args = parser.parse_args()
+    for build, carrier_phase in (("phase", True), ("nophase", False)):
+        folder = os.path.join(args.out, build)
+        os.makedirs(folder, exist_ok=True)
+        for name in args.tests:
+            sc = TESTS[name](args.seed, carrier_phase)
+            sc.write(folder)
+            print("tracking model: {} ({}) with {} inputs and {} expected outputs".format(
+                name, build, len(sc.stim), len(sc.exp)))
+
+
+if __name__ == "__main__":
+    main()

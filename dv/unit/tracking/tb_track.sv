@@ -1,0 +1,521 @@
+// Tracking bank unit testbench
+
+`include "ctr_assert.svh"
+
+module tb_track;
+  import ctr_pkg::*;
+
+  parameter bit COMBINE_EN = 1'b1;
+  parameter bit CARRIER_PHASE_EN = 1'b1;
+
+  localparam int unsigned TIMEOUT_CYCLES = 5_000_000;
+  localparam int unsigned RECORD_LATENCY = 19;
+
+  logic                            clk_i;
+  logic                            rst_ni;
+
+  // Bank ports
+  sample_time_t                    now;
+  chan_cfg_t    [NUM_CHANNELS-1:0] chan_cfg;
+  client_t      [NUM_CHANNELS-1:0] chan_owner;
+  logic         [            31:0] carrier_freq;
+  logic         [NUM_CHANNELS-1:0] cfg_pending;
+  logic                            cfg_epoch_valid;
+  channel_t                        cfg_epoch_channel;
+  logic         [NUM_CHANNELS-1:0] chan_busy;
+  lock_state_e  [NUM_CHANNELS-1:0] chan_lock;
+  generation_t  [NUM_CHANNELS-1:0] chan_generation;
+  logic                            result_valid;
+  logic                            result_ready;
+  corr_result_t                    result;
+  logic                            handoff_valid;
+  logic                            handoff_ready;
+  handoff_t                        handoff;
+  logic                            handoff_ack_valid;
+  handoff_ack_t                    handoff_ack;
+  logic                            open_valid;
+  logic                            open_ready;
+  window_desc_t                    open;
+  logic                            abort_valid;
+  slot_t                           abort_slot;
+  logic                            acq_window_valid;
+  acq_window_t                     acq_window;
+  logic                            update_valid;
+  nco_update_t                     update;
+  logic                            record_valid;
+  client_t                         record_client;
+  record_t                         record;
+  logic                            lock_lost_valid;
+  channel_t                        lock_lost_channel;
+
+  ctr_track #(
+      .CARRIER_PHASE_EN(CARRIER_PHASE_EN)
+  ) u_dut (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .now_i              (now),
+      .chan_cfg_i         (chan_cfg),
+      .chan_owner_i       (chan_owner),
+      .carrier_freq_i     (carrier_freq),
+      .cfg_pending_i      (cfg_pending),
+      .cfg_epoch_valid_o  (cfg_epoch_valid),
+      .cfg_epoch_channel_o(cfg_epoch_channel),
+      .chan_busy_o        (chan_busy),
+      .chan_lock_o        (chan_lock),
+      .chan_generation_o  (chan_generation),
+      .result_valid_i     (result_valid),
+      .result_ready_o     (result_ready),
+      .result_i           (result),
+      .handoff_valid_i    (handoff_valid),
+      .handoff_ready_o    (handoff_ready),
+      .handoff_i          (handoff),
+      .handoff_ack_valid_o(handoff_ack_valid),
+      .handoff_ack_o      (handoff_ack),
+      .open_valid_o       (open_valid),
+      .open_ready_i       (open_ready),
+      .open_o             (open),
+      .abort_valid_o      (abort_valid),
+      .abort_slot_o       (abort_slot),
+      .acq_window_valid_o (acq_window_valid),
+      .acq_window_o       (acq_window),
+      .update_valid_o     (update_valid),
+      .update_o           (update),
+      .record_valid_o     (record_valid),
+      .record_client_o    (record_client),
+      .record_o           (record),
+      .lock_lost_valid_o  (lock_lost_valid),
+      .lock_lost_channel_o(lock_lost_channel)
+  );
+
+  // Clock
+  initial begin
+    clk_i = 1'b0;
+    forever #2 clk_i = !clk_i;
+  end
+
+  // Register model: CTRL at once, the rest through a shadow while busy
+  chan_cfg_t [NUM_CHANNELS-1:0] shadow;
+  client_t   [NUM_CHANNELS-1:0] shadow_owner;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && cfg_epoch_valid && cfg_pending[cfg_epoch_channel]) begin
+      chan_cfg[cfg_epoch_channel] <= shadow[cfg_epoch_channel];
+      chan_cfg[cfg_epoch_channel].enable <= chan_cfg[cfg_epoch_channel].enable;
+      chan_cfg[cfg_epoch_channel].warm <= chan_cfg[cfg_epoch_channel].warm;
+      chan_owner[cfg_epoch_channel] <= shadow_owner[cfg_epoch_channel];
+      cfg_pending[cfg_epoch_channel] <= 1'b0;
+    end
+  end
+
+  // Expected outputs by stream and key
+  string expected[string][$];
+  int    segment;
+  logic  just_reset;
+  int    checked;
+  int    errors;
+  int    dropped;
+
+  task automatic load_expected(input string path);
+    int    fd;
+    string stream;
+    int    seg;
+    int    key;
+    string value;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $fatal(1, "cannot open %s", path);
+    end
+    while ($fscanf(
+        fd, "%s %d %d %s", stream, seg, key, value
+    ) == 4) begin
+      expected[$sformatf("%s:%0d", stream, key)].push_back($sformatf("%0d %s", seg, value));
+    end
+    $fclose(fd);
+  endtask
+
+  function automatic void check(input string stream, input int key, input string value);
+    string name;
+    string item;
+    string want;
+    int    seg;
+    name = $sformatf("%s:%0d", stream, key);
+    checked++;
+    if (!expected.exists(name) || expected[name].size() == 0) begin
+      errors++;
+      $error("unexpected %s output %s", name, value);
+      return;
+    end
+    item = expected[name].pop_front();
+    void'($sscanf(item, "%d %s", seg, want));
+    if (seg != segment || want != value) begin
+      errors++;
+      $error("%s mismatch\n  got  %s\n  want %s (segment %0d, now %0d)", name, value, want, seg,
+             segment);
+    end
+  endfunction
+
+  // Drop what a reset cut off
+  function automatic void drop_segment();
+    foreach (expected[name]) begin
+      while (expected[name].size() > 0) begin
+        string item;
+        int    seg;
+        string value;
+        item = expected[name][0];
+        void'($sscanf(item, "%d %s", seg, value));
+        if (seg != segment) begin
+          break;
+        end
+        void'(expected[name].pop_front());
+        dropped++;
+      end
+    end
+    segment++;
+  endfunction
+
+  // Output monitors
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      if (record_valid) begin
+        check("rec", int'(record_client), $sformatf("%h", record));
+      end
+      if (open_valid && open_ready) begin
+        check("open", int'(open.channel), $sformatf("%h", open));
+      end
+      if (update_valid) begin
+        check("upd", int'(update.slot), $sformatf("%h", update));
+      end
+      if (acq_window_valid) begin
+        check("acqw", int'(acq_window.window.channel), $sformatf("%h", acq_window));
+      end
+      if (handoff_ack_valid) begin
+        check("ack", int'(handoff_ack.channel), $sformatf("%h", handoff_ack));
+      end
+      if (lock_lost_valid) begin
+        check("lost", int'(lock_lost_channel), $sformatf("%h", 8'(lock_lost_channel)));
+      end
+      if (abort_valid) begin
+        check("abort", int'(abort_slot), $sformatf("%h", 8'(abort_slot)));
+      end
+    end
+  end
+
+  // Longest run of results taken in consecutive cycles
+  int run_length;
+  int longest_run;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni || !(result_valid && result_ready)) begin
+      run_length <= 0;
+    end else begin
+      run_length <= run_length + 1;
+      if (run_length + 1 > longest_run) begin
+        longest_run <= run_length + 1;
+      end
+    end
+  end
+
+  // Nothing is taken or sent in reset
+  always @(posedge clk_i) begin
+    if (!rst_ni && (result_ready || handoff_ready || record_valid || update_valid || open_valid ||
+                    cfg_epoch_valid)) begin
+      errors++;
+      $error("handshake or output active in reset");
+    end
+  end
+
+  // Window queue backpressure
+  always @(posedge clk_i) begin
+    open_ready <= ($urandom_range(0, 3) != 0);
+  end
+
+  // Interface checks
+  `CTR_ASSERT(result_hold_a, result_valid && !result_ready |=> result_valid && $stable(result))
+  `CTR_ASSERT(handoff_hold_a, handoff_valid && !handoff_ready |=> handoff_valid && $stable(handoff))
+  `CTR_ASSERT(update_slot_a, update_valid |-> 32'(update.slot) < NUM_CHANNELS)
+  `CTR_ASSERT(epoch_known_a, !$isunknown(cfg_epoch_valid))
+  `CTR_ASSERT(
+      result_stall_a,
+      result_valid && !result_ready |-> u_dut.inflight_q[result.close.window.channel] || u_dut.recirculate || !u_dut.active_q)
+  `CTR_ASSERT(
+      handoff_stall_a,
+      handoff_valid && !handoff_ready |-> u_dut.inflight_q[handoff.channel] || result_valid || u_dut.recirculate || !u_dut.active_q)
+  `CTR_ASSERT(record_latency_a, result_valid && result_ready |-> ##RECORD_LATENCY record_valid)
+  `CTR_ASSERT(epoch_follows_a, result_valid && result_ready |=> cfg_epoch_valid)
+
+  // Stimulus
+  task automatic write_cfg(input string line);
+    int unsigned c;
+    chan_cfg_t cfg;
+    logic [63:0] preamble;
+    int unsigned enable, warm, preamble_len, decim, offsets, period, centre_freq, centre_rate;
+    int unsigned lock_threshold, miss_limit, gain_time, gain_freq, gain_rate, owner;
+    logic [47:0] start;
+    void'($sscanf(
+        line,
+        "cfg %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+        c,
+        enable,
+        warm,
+        preamble,
+        preamble_len,
+        decim,
+        offsets,
+        period,
+        start,
+        centre_freq,
+        centre_rate,
+        lock_threshold,
+        miss_limit,
+        gain_time,
+        gain_freq,
+        gain_rate,
+        owner
+    ));
+    cfg = '0;
+    cfg.enable = enable[0];
+    cfg.warm = warm[0];
+    cfg.corr.preamble = preamble;
+    cfg.corr.preamble_len = 7'(preamble_len);
+    cfg.corr.decim = decim_t'(decim);
+    cfg.corr.offsets = 7'(offsets);
+    cfg.period = period;
+    cfg.start = start;
+    cfg.centre_freq = centre_freq;
+    cfg.centre_rate = centre_rate;
+    cfg.lock_threshold = 16'(lock_threshold);
+    cfg.miss_limit = 4'(miss_limit);
+    cfg.gain_time = 16'(gain_time);
+    cfg.gain_freq = 16'(gain_freq);
+    cfg.gain_rate = 16'(gain_rate);
+
+    // Write after the epoch of a result taken just before, as the model orders them,
+    // or in the first cycle after a reset
+    if (just_reset) begin
+      @(negedge clk_i);
+      just_reset = 1'b0;
+    end else begin
+      repeat (2) @(negedge clk_i);
+    end
+    if (chan_busy[c]) begin
+      shadow[c] = cfg;
+      shadow_owner[c] = client_t'(owner);
+      cfg_pending[c] = 1'b1;
+      chan_cfg[c].enable = cfg.enable;
+      chan_cfg[c].warm = cfg.warm;
+    end else begin
+      chan_cfg[c]   = cfg;
+      chan_owner[c] = client_t'(owner);
+    end
+    @(posedge clk_i);
+  endtask
+
+  task automatic send_result(input string line);
+    corr_result_t r;
+    logic [$bits(window_desc_t)-1:0] window;
+    logic [47:0] close_time, first_time, sample_time;
+    logic [31:0] phase, cycles, freq, rate, resid;
+    int unsigned status, angle, cn0;
+    logic [53:0] toa;
+    void'($sscanf(
+        line,
+        "result %h %h %h %h %h %h %h %h %h %h %h %h %h",
+        window,
+        close_time,
+        first_time,
+        sample_time,
+        phase,
+        cycles,
+        freq,
+        rate,
+        status,
+        toa,
+        resid,
+        angle,
+        cn0
+    ));
+    r = '0;
+    r.close.window = window_desc_t'(window);
+    r.close.aborted = (status == 32'(CORR_ABORTED));
+    r.close.unsettled = (status == 32'(CORR_UNSETTLED));
+    r.close.first_time = first_time;
+    r.close.close_time = close_time;
+    r.close.nco.sample_time = sample_time;
+    r.close.nco.phase = phase;
+    r.close.nco.cycles = cycles;
+    r.close.nco.freq = freq;
+    r.close.nco.rate = rate;
+    r.status = corr_status_e'(status);
+    r.toa = toa;
+    r.resid_freq = resid;
+    r.angle = 16'(angle);
+    r.cn0 = 16'(cn0);
+    // Keep valid high into a following result, so results can go back to back
+    if (!result_valid) begin
+      @(negedge clk_i);
+    end
+    result = r;
+    result_valid = 1'b1;
+    @(posedge clk_i);
+    while (!result_ready) begin
+      @(posedge clk_i);
+    end
+    #1;
+  endtask
+
+  task automatic send_handoff(input string line);
+    handoff_t h;
+    int unsigned channel, generation, cn0;
+    logic [47:0] handoff_time;
+    logic [53:0] toa;
+    logic [31:0] freq, rate;
+    void'($sscanf(
+        line,
+        "handoff %h %h %h %h %h %h %h",
+        channel,
+        generation,
+        handoff_time,
+        toa,
+        freq,
+        rate,
+        cn0
+    ));
+    h.channel = channel_t'(channel);
+    h.generation = generation_t'(generation);
+    h.handoff_time = handoff_time;
+    h.toa = toa;
+    h.freq = freq;
+    h.rate = rate;
+    h.cn0 = 16'(cn0);
+    @(negedge clk_i);
+    handoff = h;
+    handoff_valid = 1'b1;
+    @(posedge clk_i);
+    while (!handoff_ready) begin
+      @(posedge clk_i);
+    end
+    @(negedge clk_i);
+    handoff_valid = 1'b0;
+  endtask
+
+  task automatic pulse_reset(input int cycles);
+    @(negedge clk_i);
+    rst_ni = 1'b0;
+    chan_cfg = '0;
+    cfg_pending = '0;
+    drop_segment();
+
+    // Offer a result and a hand-off that reset must refuse
+    result_valid  = 1'b1;
+    handoff_valid = 1'b1;
+    repeat (cycles) @(negedge clk_i);
+    result_valid  = 1'b0;
+    handoff_valid = 1'b0;
+
+    // Release between edges so that the next command lands in the first cycle
+    @(posedge clk_i);
+    #1 rst_ni = 1'b1;
+    just_reset = 1'b1;
+  endtask
+
+  string test_name;
+  string folder;
+
+  initial begin
+    int    fd;
+    string line;
+    string command;
+    int unsigned value;
+    if (!$value$plusargs("test=%s", test_name)) begin
+      test_name = "warm_ramp";
+    end
+    if (!$value$plusargs("cases=%s", folder)) begin
+      folder = "build/track/cases";
+    end
+    folder = {folder, CARRIER_PHASE_EN ? "/phase" : "/nophase"};
+    segment = 0;
+    checked = 0;
+    errors = 0;
+    dropped = 0;
+    longest_run = 0;
+    just_reset = 1'b0;
+    now = '0;
+    chan_cfg = '0;
+    chan_owner = '0;
+    shadow = '0;
+    shadow_owner = '0;
+    cfg_pending = '0;
+    carrier_freq = '0;
+    result_valid = 1'b0;
+    result = '0;
+    handoff_valid = 1'b0;
+    handoff = '0;
+    rst_ni = 1'b0;
+    load_expected({folder, "/", test_name, ".exp"});
+    fd = $fopen({folder, "/", test_name, ".stim"}, "r");
+    if (fd == 0) begin
+      $fatal(1, "cannot open stimulus of %s", test_name);
+    end
+    $display("tracking %s: start, carrier phase %0d, cases in %s", test_name, CARRIER_PHASE_EN,
+             folder);
+    repeat (4) @(negedge clk_i);
+    rst_ni = 1'b1;
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      void'($sscanf(line, "%s", command));
+      if (command != "result" && result_valid) begin
+        result_valid = 1'b0;
+      end
+      case (command)
+        "cfg": write_cfg(line);
+        "carrier": begin
+          void'($sscanf(line, "carrier %h", value));
+          carrier_freq = value;
+        end
+        "now": begin
+          logic [47:0] t;
+          void'($sscanf(line, "now %h", t));
+          now = t;
+        end
+        "wait": begin
+          void'($sscanf(line, "wait %h", value));
+          repeat (value) @(posedge clk_i);
+        end
+        "result": send_result(line);
+        "handoff": send_handoff(line);
+        "reset": begin
+          void'($sscanf(line, "reset %h", value));
+          $display("tracking %s: reset after %0d checks", test_name, checked);
+          pulse_reset(int'(value));
+        end
+        "end": break;
+        default: $fatal(1, "unknown command %s", command);
+      endcase
+    end
+    $fclose(fd);
+    repeat (2000) @(posedge clk_i);
+    foreach (expected[name]) begin
+      if (expected[name].size() != 0) begin
+        errors += expected[name].size();
+        $error("%s: %0d expected outputs missing, first %s", name, expected[name].size(),
+               expected[name][0]);
+      end
+    end
+    $display("tracking %s: %0d outputs checked, %0d dropped by reset, %0d errors", test_name,
+             checked, dropped, errors);
+    $display("tracking %s: longest run of results in consecutive cycles %0d", test_name,
+             longest_run);
+    if (errors != 0) begin
+      $error("tracking %s: outputs differ from the model", test_name);
+    end
+    $display("%s: %0d passed, %0d failed", test_name, checked - errors, errors);
+    $finish;
+  end
+
+  initial begin
+    repeat (TIMEOUT_CYCLES) @(posedge clk_i);
+    $fatal(1, "tracking %s: time-out", test_name);
+  end
+
+endmodule

@@ -1,0 +1,556 @@
+// Tracking bank
+
+`include "ctr_assert.svh"
+
+module ctr_track
+  import ctr_pkg::*;
+  import ctr_track_pkg::*;
+#(
+    parameter bit CARRIER_PHASE_EN = 1'b1
+) (
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  sample_time_t                    now_i,
+    input  chan_cfg_t    [NUM_CHANNELS-1:0] chan_cfg_i,
+    input  client_t      [NUM_CHANNELS-1:0] chan_owner_i,
+    input  logic         [            31:0] carrier_freq_i,
+    input  logic         [NUM_CHANNELS-1:0] cfg_pending_i,
+    output logic                            cfg_epoch_valid_o,
+    output channel_t                        cfg_epoch_channel_o,
+    output logic         [NUM_CHANNELS-1:0] chan_busy_o,
+    output lock_state_e  [NUM_CHANNELS-1:0] chan_lock_o,
+    output generation_t  [NUM_CHANNELS-1:0] chan_generation_o,
+    input  logic                            result_valid_i,
+    output logic                            result_ready_o,
+    // Slot, buffer and window geometry of a result are not needed here.
+    // verilator lint_off UNUSEDSIGNAL
+    input  corr_result_t                    result_i,
+    input  logic                            handoff_valid_i,
+    output logic                            handoff_ready_o,
+    input  handoff_t                        handoff_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                            handoff_ack_valid_o,
+    output handoff_ack_t                    handoff_ack_o,
+    output logic                            open_valid_o,
+    input  logic                            open_ready_i,
+    output window_desc_t                    open_o,
+    output logic                            abort_valid_o,
+    output slot_t                           abort_slot_o,
+    output logic                            acq_window_valid_o,
+    output acq_window_t                     acq_window_o,
+    output logic                            update_valid_o,
+    output nco_update_t                     update_o,
+    output logic                            record_valid_o,
+    output client_t                         record_client_o,
+    output record_t                         record_o,
+    output logic                            lock_lost_valid_o,
+    output channel_t                        lock_lost_channel_o
+);
+
+  // Tokens, results and configuration words are read a few fields at a time.
+  // verilator lint_off UNUSEDSIGNAL
+
+  localparam int unsigned STATE_W = $bits(track_state_t);
+  localparam int unsigned DESC_W = $bits(window_desc_t);
+  localparam int unsigned CHAN_ADDR_W = $clog2(NUM_CHANNELS);
+
+  // Channel flags
+  logic        [NUM_CHANNELS-1:0] running_q;
+  logic        [NUM_CHANNELS-1:0] outstanding_q;
+  logic        [NUM_CHANNELS-1:0] inflight_q;
+  logic        [NUM_CHANNELS-1:0] pending_q;
+  lock_state_e [NUM_CHANNELS-1:0] lock_q;
+  generation_t [NUM_CHANNELS-1:0] generation_q;
+
+  // Divide fs 2^32 by the carrier frequency
+  logic                           div_start;
+  logic                           div_valid;
+  logic        [     K_NUM_W-1:0] div_quotient;
+  logic                           div_busy_q;
+  logic                           div_done_q;
+  logic        [            31:0] div_carrier_q;
+  logic        [            31:0] carrier_const_q;
+
+  assign div_start = !div_busy_q && (!div_done_q || carrier_freq_i != div_carrier_q);
+
+  ctr_div #(
+      .N_W(K_NUM_W),
+      .D_W(32)
+  ) u_div (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (div_start),
+      .numerator_i  (K_NUM_W'(FS) << 32),
+      .denominator_i(carrier_freq_i),
+      .valid_o      (div_valid),
+      .quotient_o   (div_quotient)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      div_busy_q      <= 1'b0;
+      div_done_q      <= 1'b0;
+      div_carrier_q   <= '0;
+      carrier_const_q <= '0;
+    end else begin
+      if (div_start) begin
+        div_busy_q    <= 1'b1;
+        div_carrier_q <= carrier_freq_i;
+      end
+      if (div_valid) begin
+        div_busy_q <= 1'b0;
+        div_done_q <= 1'b1;
+        if (div_quotient > K_NUM_W'(32'h7fff_ffff)) begin
+          carrier_const_q <= 32'h7fff_ffff;
+        end else begin
+          carrier_const_q <= div_quotient[31:0];
+        end
+      end
+    end
+  end
+
+  // Datapath exit
+  logic         out_valid;
+  track_token_t out_token;
+  logic         recirculate;
+  logic         finish;
+
+  assign recirculate = out_valid && out_token.recirculate;
+  assign finish = out_valid && !out_token.recirculate;
+
+  // Collect start and stop requests
+  logic     [NUM_CHANNELS-1:0] start_request;
+  logic     [NUM_CHANNELS-1:0] stop_request;
+  channel_t                    start_channel;
+  channel_t                    stop_channel;
+  logic                        start_any;
+  logic                        stop_any;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      start_request[c] = chan_cfg_i[c].enable && !running_q[c] && !outstanding_q[c] &&
+          !inflight_q[c];
+      stop_request[c] = !chan_cfg_i[c].enable && running_q[c] && !inflight_q[c];
+    end
+    start_any = |start_request;
+    stop_any = |stop_request;
+    start_channel = '0;
+    stop_channel = '0;
+    for (int c = NUM_CHANNELS - 1; c >= 0; c--) begin
+      if (start_request[c]) begin
+        start_channel = channel_t'(c);
+      end
+      if (stop_request[c]) begin
+        stop_channel = channel_t'(c);
+      end
+    end
+  end
+
+  // Hold every input off in the first cycle after reset
+  logic active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // Pick one input a cycle
+  channel_t     result_channel;
+  channel_t     handoff_channel;
+  logic         take_result;
+  logic         take_handoff;
+  logic         take_stop;
+  logic         take_start;
+  logic         take_new;
+  channel_t     take_channel;
+  track_token_t entry_token;
+
+  assign result_channel = result_i.close.window.channel;
+  assign handoff_channel = handoff_i.channel;
+  assign take_result = active_q && !recirculate && result_valid_i && !inflight_q[result_channel];
+  assign take_handoff = active_q && !recirculate && !take_result && handoff_valid_i &&
+      !inflight_q[handoff_channel];
+  assign take_stop = active_q && !recirculate && !take_result && !take_handoff && stop_any;
+  assign take_start = active_q && !recirculate && !take_result && !take_handoff && !take_stop &&
+      start_any;
+  assign take_new = take_result || take_handoff || take_stop || take_start;
+  assign result_ready_o = take_result;
+  assign handoff_ready_o = take_handoff;
+
+  always_comb begin
+    if (take_result) begin
+      take_channel = result_channel;
+    end else if (take_handoff) begin
+      take_channel = handoff_channel;
+    end else if (take_stop) begin
+      take_channel = stop_channel;
+    end else begin
+      take_channel = start_channel;
+    end
+  end
+
+  always_comb begin
+    entry_token = '0;
+    if (recirculate) begin
+      entry_token = out_token;
+      entry_token.first = 1'b0;
+      entry_token.pass = out_token.pass + 8'd1;
+      entry_token.prop_toa = out_token.toa_next;
+      entry_token.prop_freq = out_token.freq_next;
+      entry_token.prop_rate = out_token.rate_next;
+    end else begin
+      entry_token.first = 1'b1;
+      entry_token.channel = take_channel;
+      entry_token.running = running_q[take_channel];
+      entry_token.lock = lock_q[take_channel];
+      entry_token.generation = generation_q[take_channel];
+      entry_token.pending = pending_q[take_channel];
+      entry_token.now = now_i;
+      if (take_result) begin
+        entry_token.op = OP_RESULT;
+        entry_token.status = result_i.status;
+        entry_token.cn0 = result_i.cn0;
+        entry_token.toa_meas = result_i.toa;
+        entry_token.resid = result_i.resid_freq;
+        entry_token.angle = result_i.angle;
+        entry_token.nco = result_i.close.nco;
+        entry_token.close_time = result_i.close.close_time;
+        entry_token.window_seq = result_i.close.window.seq;
+        entry_token.client = result_i.close.window.client;
+      end else if (take_handoff) begin
+        entry_token.op = OP_HANDOFF;
+        entry_token.toa_meas = handoff_i.toa;
+        entry_token.handoff_time = handoff_i.handoff_time;
+        entry_token.handoff_freq = handoff_i.freq;
+        entry_token.handoff_rate = handoff_i.rate;
+        entry_token.accept = running_q[take_channel] && outstanding_q[take_channel] &&
+            lock_q[take_channel] == LOCK_ACQUIRING && !pending_q[take_channel] &&
+            generation_q[take_channel] == handoff_i.generation;
+      end else if (take_stop) begin
+        entry_token.op = OP_STOP;
+      end else begin
+        entry_token.op = OP_START;
+      end
+    end
+  end
+
+  // Channel state RAM, read as the input is taken
+  logic                           state_we;
+  logic         [CHAN_ADDR_W-1:0] state_waddr;
+  track_state_t                   state_wdata;
+  track_state_t                   state_rdata;
+  logic         [    STATE_W-1:0] state_rdata_raw;
+
+  ctr_ram_1r1w #(
+      .WIDTH(STATE_W),
+      .DEPTH(NUM_CHANNELS)
+  ) u_state_ram (
+      .clk_i  (clk_i),
+      .we_i   (state_we),
+      .waddr_i(state_waddr),
+      .wdata_i(state_wdata),
+      .re_i   (take_new),
+      .raddr_i(take_channel[CHAN_ADDR_W-1:0]),
+      .rdata_o(state_rdata_raw)
+  );
+
+  assign state_rdata = track_state_t'(state_rdata_raw);
+
+  // Entry register and configuration epoch
+  logic         entry_valid_q;
+  track_token_t entry_q;
+  track_token_t pipe_token;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_valid_q <= 1'b0;
+    end else begin
+      entry_valid_q <= recirculate || take_new;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    entry_q <= entry_token;
+  end
+
+  assign cfg_epoch_valid_o   = entry_valid_q && entry_q.first && entry_q.op == OP_RESULT;
+  assign cfg_epoch_channel_o = entry_q.channel;
+
+  always_comb begin
+    pipe_token = entry_q;
+    if (entry_q.first) begin
+      pipe_token.state = state_rdata;
+      pipe_token.cfg_pending = cfg_pending_i[entry_q.channel];
+    end
+  end
+
+  // Datapath
+  logic         record_valid;
+  logic         update_valid;
+  track_token_t record_token;
+
+  ctr_track_update #(
+      .CARRIER_PHASE_EN(CARRIER_PHASE_EN)
+  ) u_update (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .chan_cfg_i (chan_cfg_i),
+      .in_valid_i (entry_valid_q),
+      .in_token_i (pipe_token),
+      .out_valid_o(update_valid),
+      .out_token_o(record_token)
+  );
+
+  assign record_valid = update_valid && record_token.first && record_token.op == OP_RESULT;
+
+  ctr_track_prop u_prop (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .chan_cfg_i     (chan_cfg_i),
+      .carrier_const_i(carrier_const_q),
+      .in_valid_i     (update_valid),
+      .in_token_i     (record_token),
+      .out_valid_o    (out_valid),
+      .out_token_o    (out_token)
+  );
+
+  // Build the record
+  record_t record_d;
+
+  always_comb begin
+    track_token_t t;
+    t = record_token;
+    record_d = '0;
+    record_d.channel = t.channel;
+    record_d.seq = t.window_seq;
+    record_d.cn0 = t.cn0;
+    record_d.miss_reason = t.reason;
+    record_d.doppler = t.doppler;
+    record_d.toa = (t.measured || !t.running) ? t.toa_meas : t.state.toa;
+    record_d.flags[FLAG_MEASURED] = t.measured;
+    record_d.flags[FLAG_EDGE] = (t.status == CORR_EDGE);
+    if (CARRIER_PHASE_EN && t.measured) begin
+      record_d.flags[FLAG_PHASE_VALID] = 1'b1;
+      record_d.carrier_phase = t.carrier_phase;
+    end
+    if (t.running) begin
+      record_d.lock_state = t.lock_new;
+      record_d.misses = t.misses_new;
+      record_d.doppler_rate = t.doppler_rate;
+      record_d.flags[FLAG_HANDOFF] = t.state.win_handoff;
+      record_d.flags[FLAG_RETUNED] = t.state.win_retuned;
+    end else begin
+      record_d.lock_state = LOCK_ACQUIRING;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_valid_o    <= 1'b0;
+      lock_lost_valid_o <= 1'b0;
+    end else begin
+      record_valid_o    <= record_valid;
+      lock_lost_valid_o <= record_valid && record_token.running && record_token.lost;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    record_o            <= record_d;
+    record_client_o     <= record_token.client;
+    lock_lost_channel_o <= record_token.channel;
+  end
+
+  // Exit actions
+  channel_t     exit_channel;
+  logic         exit_open;
+  logic         exit_acq;
+  logic         handoff_accepted;
+  logic         pending_after;
+  window_desc_t exit_window;
+  chan_cfg_t    exit_cfg;
+
+  assign exit_channel = out_token.channel;
+  assign exit_cfg = chan_cfg_i[exit_channel];
+  assign exit_open = finish && ((out_token.op == OP_RESULT && out_token.running) ||
+      out_token.op == OP_START);
+  assign handoff_accepted = out_token.accept && out_token.handoff_done;
+  assign pending_after = (out_token.op == OP_RESULT) && out_token.pending &&
+      !(out_token.take_handoff || out_token.restart);
+  assign exit_acq = exit_open && out_token.lock_final == LOCK_ACQUIRING && !pending_after;
+
+  always_comb begin
+    exit_window = '0;
+    exit_window.slot = exit_channel;
+    exit_window.channel = exit_channel;
+    exit_window.client = chan_owner_i[exit_channel];
+    exit_window.generation = out_token.generation_new;
+    exit_window.seq = (out_token.op == OP_START) ? '0 : out_token.state.seq + 32'd1;
+    exit_window.kind = (out_token.lock_final == LOCK_ACQUIRING) ? WIN_EMPTY : WIN_TRACK;
+    exit_window.buffer = buffer_t'(exit_channel);
+    exit_window.start = out_token.start;
+    exit_window.length = window_len_t'(exit_cfg.corr.offsets) + window_len_t'(255);
+    exit_window.cfg = exit_cfg.corr;
+  end
+
+  // Write back the channel state
+  always_comb begin
+    state_we = 1'b0;
+    state_waddr = exit_channel[CHAN_ADDR_W-1:0];
+    state_wdata = out_token.state;
+    if (exit_open) begin
+      state_we = 1'b1;
+      state_wdata.toa = out_token.toa_next;
+      state_wdata.freq = out_token.freq_next;
+      state_wdata.rate = out_token.rate_next;
+      state_wdata.jerk = out_token.prop_jerk;
+      state_wdata.win_handoff = out_token.take_handoff;
+      state_wdata.win_retuned = out_token.cfg_pending;
+      if (out_token.op == OP_START) begin
+        state_wdata.seq = '0;
+        state_wdata.misses = '0;
+        state_wdata.hits = '0;
+        state_wdata.win_retuned = 1'b0;
+        state_wdata.win_handoff = 1'b0;
+      end else begin
+        state_wdata.seq = out_token.state.seq + 32'd1;
+        state_wdata.misses = out_token.lost ? '0 : out_token.misses_new;
+        state_wdata.hits = (out_token.lost || out_token.take_handoff) ? '0 : out_token.hits_new;
+      end
+    end else if (finish && out_token.op == OP_HANDOFF && handoff_accepted) begin
+      state_we = 1'b1;
+      state_wdata.handoff_toa = out_token.toa_next;
+      state_wdata.handoff_freq = out_token.freq_next;
+      state_wdata.handoff_rate = out_token.rate_next;
+      state_wdata.handoff_seq = out_token.handoff_count;
+    end
+  end
+
+  // Update the channel flags
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q     <= '0;
+      outstanding_q <= '0;
+      inflight_q    <= '0;
+      pending_q     <= '0;
+      lock_q        <= {NUM_CHANNELS{LOCK_ACQUIRING}};
+      generation_q  <= '0;
+    end else begin
+      if (take_new) begin
+        inflight_q[take_channel] <= 1'b1;
+        if (take_start) begin
+          outstanding_q[take_channel] <= 1'b1;
+        end
+      end
+      if (finish) begin
+        inflight_q[exit_channel] <= 1'b0;
+        case (out_token.op)
+          OP_RESULT: begin
+            if (out_token.running) begin
+              lock_q[exit_channel] <= out_token.lock_final;
+              generation_q[exit_channel] <= out_token.generation_new;
+              pending_q[exit_channel] <= pending_after;
+            end else begin
+              outstanding_q[exit_channel] <= 1'b0;
+            end
+          end
+          OP_START: begin
+            running_q[exit_channel] <= 1'b1;
+            lock_q[exit_channel] <= out_token.lock_final;
+            generation_q[exit_channel] <= out_token.generation_new;
+            pending_q[exit_channel] <= 1'b0;
+          end
+          OP_STOP: begin
+            running_q[exit_channel] <= 1'b0;
+            lock_q[exit_channel] <= LOCK_ACQUIRING;
+            generation_q[exit_channel] <= out_token.generation_new;
+            pending_q[exit_channel] <= 1'b0;
+          end
+          default: begin
+            if (handoff_accepted) begin
+              pending_q[exit_channel] <= 1'b1;
+              generation_q[exit_channel] <= out_token.generation_new;
+            end
+          end
+        endcase
+      end
+    end
+  end
+
+  assign chan_busy_o = outstanding_q;
+  assign chan_lock_o = lock_q;
+  assign chan_generation_o = generation_q;
+
+  // Registered side outputs
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      update_valid_o      <= 1'b0;
+      acq_window_valid_o  <= 1'b0;
+      abort_valid_o       <= 1'b0;
+      handoff_ack_valid_o <= 1'b0;
+    end else begin
+      update_valid_o      <= exit_open;
+      acq_window_valid_o  <= exit_acq;
+      abort_valid_o       <= finish && out_token.op == OP_STOP && outstanding_q[exit_channel];
+      handoff_ack_valid_o <= finish && out_token.op == OP_HANDOFF;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    update_o.slot <= exit_channel;
+    update_o.epoch <= out_token.epoch;
+    update_o.freq <= out_token.epoch_freq[47:16];
+    update_o.rate <= out_token.rate_next;
+    update_o.decim <= exit_cfg.corr.decim;
+    acq_window_o.window <= exit_window;
+    acq_window_o.centre_freq <= out_token.start_freq[47:16];
+    acq_window_o.centre_rate <= out_token.rate_next;
+    abort_slot_o <= exit_channel;
+    handoff_ack_o.channel <= exit_channel;
+    handoff_ack_o.accepted <= handoff_accepted;
+    handoff_ack_o.seq <= handoff_accepted ? out_token.handoff_count : '0;
+  end
+
+  // Window queue
+  logic fifo_push_ready;
+  logic [DESC_W-1:0] fifo_pop_data;
+  logic [$clog2(NUM_CHANNELS+1)-1:0] fifo_count;
+
+  ctr_fifo #(
+      .WIDTH(DESC_W),
+      .DEPTH(NUM_CHANNELS)
+  ) u_open_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(exit_open),
+      .push_ready_o(fifo_push_ready),
+      .push_data_i (exit_window),
+      .pop_valid_o (open_valid_o),
+      .pop_ready_i (open_ready_i),
+      .pop_data_o  (fifo_pop_data),
+      .count_o     (fifo_count)
+  );
+
+  assign open_o = window_desc_t'(fifo_pop_data);
+
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Invariants
+  // The assertions sample rst_ni in their disable clause, which lint takes for a
+  // synchronous use of the asynchronous reset.
+  // verilator lint_off SYNCASYNCNET
+  `CTR_ASSERT(open_room_a, exit_open |-> fifo_push_ready)
+  `CTR_ASSERT(open_hold_a, open_valid_o && !open_ready_i |=> open_valid_o && $stable(open_o))
+  `CTR_ASSERT(result_channel_a, result_valid_i |-> 32'(result_channel) < NUM_CHANNELS)
+  `CTR_ASSERT(handoff_channel_a, handoff_valid_i |-> 32'(handoff_channel) < NUM_CHANNELS)
+  `CTR_ASSERT(result_outstanding_a, take_result |-> outstanding_q[result_channel])
+  `CTR_ASSERT(entry_free_a, take_new |-> !inflight_q[take_channel])
+  `CTR_ASSERT(exit_inflight_a, out_valid |-> inflight_q[exit_channel])
+  `CTR_ASSERT(queue_bound_a, 32'(fifo_count) <= NUM_CHANNELS)
+  `CTR_ASSERT_KNOWN(record_valid_known_a, record_valid_o)
+  `CTR_ASSERT_KNOWN(open_valid_known_a, open_valid_o)
+  // verilator lint_on SYNCASYNCNET
+
+endmodule

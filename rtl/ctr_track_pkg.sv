@@ -1,0 +1,165 @@
+// Tracking bank types
+
+package ctr_track_pkg;
+
+  import ctr_pkg::*;
+
+  // Constants of the predictor and record
+  localparam int unsigned FS = 28_125_000;
+  localparam int unsigned LEAD = 64;
+  localparam logic [7:0] MAX_PASSES = 8'd255;
+  localparam int unsigned THIRD = 21_845;
+  localparam int unsigned C_DOPPLER = 109_863_281;
+  localparam int unsigned C_RATE = 184_172_677;
+  localparam int unsigned K_NUM_W = 57;
+
+  // Widths of the state
+  localparam int unsigned FREQ_W = 48;
+  localparam int unsigned STEP_W = 33;
+  localparam int unsigned SQUARE_W = 2 * STEP_W;
+
+  typedef logic signed [FREQ_W-1:0] freq_t;
+
+  // Multiplier latency for ctr_mult, one stage per partial product level
+  function automatic int unsigned mult_latency(int unsigned a_w, int unsigned b_w);
+    int unsigned parts;
+    parts = ((a_w + 15) / 16) * ((b_w + 15) / 16);
+    return 1 + $clog2(parts);
+  endfunction
+
+  // Latency of ctr_track_add
+  localparam int unsigned ADD_LATENCY = 2;
+
+  // What a datapath token does
+  typedef enum logic [1:0] {
+    OP_RESULT  = 2'd0,
+    OP_HANDOFF = 2'd1,
+    OP_START   = 2'd2,
+    OP_STOP    = 2'd3
+  } track_op_e;
+
+  // Channel state RAM entry
+  typedef struct packed {
+    toa_t               toa;
+    freq_t              freq;
+    logic signed [31:0] rate;
+    logic signed [31:0] jerk;
+    seq_t               seq;
+    logic [7:0]         misses;
+    logic [1:0]         hits;
+    logic               win_handoff;
+    logic               win_retuned;
+    toa_t               handoff_toa;
+    freq_t              handoff_freq;
+    logic signed [31:0] handoff_rate;
+    seq_t               handoff_seq;
+  } track_state_t;
+
+  // Token carried through the datapath
+  typedef struct packed {
+    // Identity
+    track_op_e  op;
+    logic       first;
+    logic [7:0] pass;
+    channel_t   channel;
+
+    // Channel flags when taken
+    logic        running;
+    lock_state_e lock;
+    generation_t generation;
+    logic        pending;
+    logic        cfg_pending;
+    logic        accept;
+
+    // Result or hand-off inputs
+    corr_status_e       status;
+    logic [15:0]        cn0;
+    toa_t               toa_meas;
+    logic signed [31:0] resid;
+    logic [15:0]        angle;
+    nco_latch_t         nco;
+    sample_time_t       close_time;
+    seq_t               window_seq;
+    client_t            client;
+    sample_time_t       handoff_time;
+    logic signed [31:0] handoff_freq;
+    logic signed [31:0] handoff_rate;
+    sample_time_t       now;
+
+    // State read from the RAM, corrected on a measurement
+    track_state_t state;
+
+    // Measurement
+    toa_t                       time_diff;
+    toa_t                       phase_diff;
+    logic signed [31:0]         time_error;
+    logic signed [32:0]         freq_sum;
+    logic signed [31:0]         phase_dt;
+    logic                       measured;
+    miss_reason_e               reason;
+    lock_state_e                lock_new;
+    logic [7:0]                 misses_new;
+    logic [1:0]                 hits_new;
+    logic                       lost;
+    logic                       restart;
+    logic                       take_handoff;
+    generation_t                generation_new;
+    logic signed [SQUARE_W-1:0] period_square;
+    toa_t                       time_corr;
+    freq_t                      freq_corr;
+
+    // Record fields
+    logic [63:0]        doppler_product;
+    logic [63:0]        doppler_round;
+    logic signed [31:0] doppler;
+    logic [63:0]        rate_product;
+    logic signed [31:0] doppler_rate;
+    logic [47:0]        phase_freq;
+    logic [47:0]        phase_rate;
+    logic [47:0]        phase_part;
+    logic [47:0]        phase_sum;
+    logic [47:0]        carrier_phase;
+
+    // Propagation input
+    toa_t               prop_toa;
+    freq_t              prop_freq;
+    logic signed [31:0] prop_rate;
+    logic signed [31:0] prop_jerk;
+    logic [31:0]        step;
+    lock_state_e        lock_final;
+    logic [15:0]        settle;
+    logic [15:0]        handoff_margin;
+
+    // Propagation
+    toa_t               toa_step;
+    logic signed [31:0] rate_next;
+    logic signed [33:0] rate_twice;
+    logic signed [33:0] cubic;
+    freq_t              freq_advance;
+    freq_t              freq_next;
+    logic signed [51:0] phase_linear;
+    logic signed [51:0] phase_cubic;
+    logic signed [51:0] phi;
+    toa_t               delay;
+    toa_t               toa_next;
+    logic [17:0]        half_span;
+    logic [23:0]        start_offset;
+    sample_time_t       epoch;
+    sample_time_t       earliest;
+    sample_time_t       handoff_limit;
+    toa_t               outstanding_half;
+    sample_time_t       start;
+    logic signed [47:0] epoch_dt;
+    logic signed [31:0] start_dt;
+    logic               beyond;
+    logic               reached;
+    seq_t               handoff_count;
+    logic               recirculate;
+    logic               handoff_done;
+    freq_t              epoch_slope;
+    freq_t              start_slope;
+    freq_t              epoch_freq;
+    freq_t              start_freq;
+  } track_token_t;
+
+endpackage

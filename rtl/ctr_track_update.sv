@@ -1,0 +1,513 @@
+// Tracking bank measurement update
+
+`include "ctr_assert.svh"
+
+module ctr_track_update
+  import ctr_pkg::*;
+  import ctr_track_pkg::*;
+#(
+    parameter bit CARRIER_PHASE_EN = 1'b1
+) (
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  chan_cfg_t    [NUM_CHANNELS-1:0] chan_cfg_i,
+    input  logic                            in_valid_i,
+    input  track_token_t                    in_token_i,
+    output logic                            out_valid_o,
+    output track_token_t                    out_token_o
+);
+
+  // Tokens and configuration words are read a few fields at a stage, and synthesis
+  // removes the flops of fields that no later stage reads.
+  // verilator lint_off UNUSEDSIGNAL
+
+  function automatic int unsigned max2(int unsigned a, int unsigned b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // Multiplier latencies, one more where a multiplexer feeds the operands
+  localparam int unsigned LA = ADD_LATENCY;
+  localparam int unsigned L_GAIN = mult_latency(32, 17) + 1;
+  localparam int unsigned L_DOP = mult_latency(33, 28) + 1;
+  localparam int unsigned L_SQUARE = mult_latency(STEP_W, STEP_W) + 1;
+  localparam int unsigned L_PF = mult_latency(32, 32);
+  localparam int unsigned L_PRR = mult_latency(64, 32);
+  localparam int unsigned L_RATE = mult_latency(32, 29);
+
+  // Measurement stages: stage s is computed from register s - 1, and a unit
+  // started from register s delivers its output to stage s + latency + 1
+  localparam int unsigned LAUNCH_D = 1;
+  localparam int unsigned ST_FSUM = 2;
+  localparam int unsigned ST_MEAS = 3;
+  localparam int unsigned ST_DIFF = LAUNCH_D + LA + 1;
+  localparam int unsigned ST_SAT = ST_DIFF + 1;
+  localparam int unsigned LAUNCH_A = ST_SAT;
+  localparam int unsigned ST_GAIN = LAUNCH_A + L_GAIN + 1;
+  localparam int unsigned ST_CORR = ST_GAIN + LA + 1;
+  localparam int unsigned ST_SQUARE = LAUNCH_A + L_SQUARE + 1;
+
+  // Record stages
+  localparam int unsigned ST_DOPP = LAUNCH_A + L_DOP + 1;
+  localparam int unsigned ST_DOPR = ST_DOPP + LA + 1;
+  localparam int unsigned ST_DOP = ST_DOPR + 1;
+  localparam int unsigned ST_RATEP = ST_GAIN + L_RATE + 1;
+  localparam int unsigned ST_RATE = ST_RATEP + LA + 1;
+  localparam int unsigned ST_P1 = LAUNCH_A + LA + 1;
+  localparam int unsigned ST_PF = LAUNCH_A + L_PF + 1;
+  localparam int unsigned LAUNCH_PRR = LAUNCH_A + L_PF;
+  localparam int unsigned ST_PRR = LAUNCH_PRR + L_PRR + 1;
+  localparam int unsigned LAUNCH_P2 = max2(ST_P1, ST_PF);
+  localparam int unsigned ST_P2 = LAUNCH_P2 + LA + 1;
+  localparam int unsigned LAUNCH_P3 = max2(ST_P2, ST_PRR);
+  localparam int unsigned ST_PHASE = LAUNCH_P3 + LA + 1;
+  localparam int unsigned ST_REC = max2(max2(ST_PHASE, ST_RATE), ST_DOP);
+  localparam int unsigned LAST = max2(max2(ST_REC, ST_CORR), ST_SQUARE);
+
+  if (ST_MEAS >= LAUNCH_A || ST_FSUM > LAUNCH_A) begin : g_stage_check
+    $error("ctr_track_update: stage order broken");
+  end
+
+
+  logic         valid_q[LAST+1];
+  track_token_t tok_q  [LAST+1];
+  track_token_t tok_d  [LAST+1];
+
+  assign valid_q[0] = in_valid_i;
+  assign tok_q[0]   = in_token_i;
+
+  function automatic logic signed [31:0] sat32(input logic signed [63:0] value);
+    if (value > 64'sh7fff_ffff) begin
+      return 32'sh7fff_ffff;
+    end else if (value < -64'sh8000_0000) begin
+      return -32'sh8000_0000;
+    end
+    return value[31:0];
+  endfunction
+
+  // Configuration of the token's channel at the stages that read it
+  chan_cfg_t cfg_meas;
+  chan_cfg_t cfg_launch;
+
+  assign cfg_meas   = chan_cfg_i[tok_q[ST_MEAS-1].channel];
+  assign cfg_launch = chan_cfg_i[tok_q[LAUNCH_A].channel];
+
+  // Time differences and update epoch
+  toa_t                time_diff;
+  toa_t                phase_diff;
+  sample_time_t        epoch;
+  sample_time_t        epoch_base;
+  logic         [12:0] epoch_offset;
+
+  assign epoch_base = (tok_q[LAUNCH_D].op == OP_START) ? tok_q[LAUNCH_D].now :
+      tok_q[LAUNCH_D].close_time;
+  assign epoch_offset = (tok_q[LAUNCH_D].op == OP_START) ? 13'(LEAD) : 13'(UPDATE_EPOCH);
+
+  ctr_track_add #(
+      .WIDTH(TOA_W)
+  ) u_add_time_diff (
+      .clk_i  (clk_i),
+      .a_i    (tok_q[LAUNCH_D].toa_meas),
+      .b_i    (~tok_q[LAUNCH_D].state.toa),
+      .carry_i(1'b1),
+      .sum_o  (time_diff)
+  );
+
+  ctr_track_add #(
+      .WIDTH(TOA_W)
+  ) u_add_phase_diff (
+      .clk_i  (clk_i),
+      .a_i    (tok_q[LAUNCH_D].toa_meas),
+      .b_i    (~{tok_q[LAUNCH_D].nco.sample_time, 6'd0}),
+      .carry_i(1'b1),
+      .sum_o  (phase_diff)
+  );
+
+  ctr_track_add #(
+      .WIDTH(TIME_W)
+  ) u_add_epoch (
+      .clk_i  (clk_i),
+      .a_i    (epoch_base),
+      .b_i    (TIME_W'(epoch_offset)),
+      .carry_i(1'b0),
+      .sum_o  (epoch)
+  );
+
+  // Pick the Doppler operand
+  logic signed [32:0] doppler_x;
+
+  always_comb begin
+    track_token_t t;
+    t = tok_q[LAUNCH_A];
+    if (t.measured) begin
+      doppler_x = t.freq_sum;
+    end else if (t.running) begin
+      doppler_x = 33'(t.state.freq >>> 16);
+    end else begin
+      doppler_x = 33'(t.nco.freq);
+    end
+  end
+
+  // Gains, Doppler and the period square
+  logic signed [        48:0] time_product;
+  logic signed [        48:0] freq_product;
+  logic signed [        48:0] rate_product;
+  logic signed [        60:0] doppler_product;
+  logic signed [        60:0] rate_record_product;
+  logic signed [SQUARE_W-1:0] square_product;
+
+  ctr_mult #(
+      .A_W    (32),
+      .B_W    (17),
+      .LATENCY(L_GAIN)
+  ) u_mult_time (
+      .clk_i(clk_i),
+      .a_i  (tok_q[LAUNCH_A].time_error),
+      .b_i  ($signed({1'b0, cfg_launch.gain_time})),
+      .p_o  (time_product)
+  );
+
+  ctr_mult #(
+      .A_W    (32),
+      .B_W    (17),
+      .LATENCY(L_GAIN)
+  ) u_mult_freq (
+      .clk_i(clk_i),
+      .a_i  (tok_q[LAUNCH_A].resid),
+      .b_i  ($signed({1'b0, cfg_launch.gain_freq})),
+      .p_o  (freq_product)
+  );
+
+  ctr_mult #(
+      .A_W    (32),
+      .B_W    (17),
+      .LATENCY(L_GAIN)
+  ) u_mult_rate (
+      .clk_i(clk_i),
+      .a_i  (tok_q[LAUNCH_A].resid),
+      .b_i  ($signed({1'b0, cfg_launch.gain_rate})),
+      .p_o  (rate_product)
+  );
+
+  ctr_mult #(
+      .A_W    (33),
+      .B_W    (28),
+      .LATENCY(L_DOP)
+  ) u_mult_doppler (
+      .clk_i(clk_i),
+      .a_i  (doppler_x),
+      .b_i  (28'(C_DOPPLER)),
+      .p_o  (doppler_product)
+  );
+
+  ctr_mult #(
+      .A_W    (STEP_W),
+      .B_W    (STEP_W),
+      .LATENCY(L_SQUARE)
+  ) u_mult_square (
+      .clk_i(clk_i),
+      .a_i  ($signed({1'b0, cfg_launch.period})),
+      .b_i  ($signed({1'b0, cfg_launch.period})),
+      .p_o  (square_product)
+  );
+
+  // Corrected time and frequency
+  toa_t  toa_corrected;
+  freq_t freq_corrected;
+
+  ctr_track_add #(
+      .WIDTH(TOA_W)
+  ) u_add_toa_corr (
+      .clk_i  (clk_i),
+      .a_i    (tok_q[ST_GAIN].state.toa),
+      .b_i    (tok_q[ST_GAIN].time_corr),
+      .carry_i(1'b0),
+      .sum_o  (toa_corrected)
+  );
+
+  ctr_track_add #(
+      .WIDTH(FREQ_W)
+  ) u_add_freq_corr (
+      .clk_i  (clk_i),
+      .a_i    (tok_q[ST_GAIN].state.freq),
+      .b_i    (tok_q[ST_GAIN].freq_corr),
+      .carry_i(1'b0),
+      .sum_o  (freq_corrected)
+  );
+
+  // Record rounding
+  logic [63:0] doppler_round;
+  logic [63:0] rate_round;
+
+  ctr_mult #(
+      .A_W    (32),
+      .B_W    (29),
+      .LATENCY(L_RATE)
+  ) u_mult_rate_record (
+      .clk_i(clk_i),
+      .a_i  (tok_q[ST_GAIN].state.rate),
+      .b_i  (29'(C_RATE)),
+      .p_o  (rate_record_product)
+  );
+
+  ctr_track_add #(
+      .WIDTH(64)
+  ) u_add_doppler_round (
+      .clk_i  (clk_i),
+      .a_i    (tok_q[ST_DOPP].doppler_product),
+      .b_i    (64'd8_388_608),
+      .carry_i(1'b0),
+      .sum_o  (doppler_round)
+  );
+
+  ctr_track_add #(
+      .WIDTH(64)
+  ) u_add_rate_round (
+      .clk_i  (clk_i),
+      .a_i    (tok_q[ST_RATEP].rate_product),
+      .b_i    (64'h8000_0000),
+      .carry_i(1'b0),
+      .sum_o  (rate_round)
+  );
+
+  // Carrier phase at the preamble start
+  logic signed [63:0] phase_freq_product;
+  logic signed [95:0] phase_rate_product;
+  logic        [47:0] phase_part;
+  logic        [47:0] phase_sum;
+  logic        [47:0] carrier_phase;
+
+  if (CARRIER_PHASE_EN) begin : g_phase
+    logic signed [63:0] rate_dt_product;
+
+    ctr_mult #(
+        .A_W    (32),
+        .B_W    (32),
+        .LATENCY(L_PF)
+    ) u_mult_phase_freq (
+        .clk_i(clk_i),
+        .a_i  (tok_q[LAUNCH_A].nco.freq),
+        .b_i  (tok_q[LAUNCH_A].phase_dt),
+        .p_o  (phase_freq_product)
+    );
+
+    ctr_mult #(
+        .A_W    (32),
+        .B_W    (32),
+        .LATENCY(L_PF)
+    ) u_mult_phase_rate (
+        .clk_i(clk_i),
+        .a_i  (tok_q[LAUNCH_A].nco.rate),
+        .b_i  (tok_q[LAUNCH_A].phase_dt),
+        .p_o  (rate_dt_product)
+    );
+
+    ctr_mult #(
+        .A_W    (64),
+        .B_W    (32),
+        .LATENCY(L_PRR)
+    ) u_mult_phase_square (
+        .clk_i(clk_i),
+        .a_i  (rate_dt_product),
+        .b_i  (tok_q[LAUNCH_PRR].phase_dt),
+        .p_o  (phase_rate_product)
+    );
+
+    ctr_track_add #(
+        .WIDTH(48)
+    ) u_add_phase_part (
+        .clk_i  (clk_i),
+        .a_i    ({tok_q[LAUNCH_A].nco.cycles, tok_q[LAUNCH_A].nco.phase[31:16]}),
+        .b_i    (48'(tok_q[LAUNCH_A].angle)),
+        .carry_i(1'b0),
+        .sum_o  (phase_part)
+    );
+
+    ctr_track_add #(
+        .WIDTH(48)
+    ) u_add_phase_freq (
+        .clk_i  (clk_i),
+        .a_i    (tok_q[LAUNCH_P2].phase_part),
+        .b_i    (tok_q[LAUNCH_P2].phase_freq),
+        .carry_i(1'b0),
+        .sum_o  (phase_sum)
+    );
+
+    ctr_track_add #(
+        .WIDTH(48)
+    ) u_add_phase_rate (
+        .clk_i  (clk_i),
+        .a_i    (tok_q[LAUNCH_P3].phase_sum),
+        .b_i    (tok_q[LAUNCH_P3].phase_rate),
+        .carry_i(1'b0),
+        .sum_o  (carrier_phase)
+    );
+  end else begin : g_no_phase
+    assign phase_freq_product = '0;
+    assign phase_rate_product = '0;
+    assign phase_part = '0;
+    assign phase_sum = '0;
+    assign carrier_phase = '0;
+  end
+
+  // Stage logic
+  always_comb begin
+    for (int s = 1; s <= LAST; s++) begin
+      tok_d[s] = tok_q[s-1];
+    end
+
+    tok_d[ST_FSUM].freq_sum = 33'(tok_q[ST_FSUM-1].nco.freq) + 33'(tok_q[ST_FSUM-1].resid);
+    tok_d[ST_DIFF].time_diff = time_diff;
+    tok_d[ST_DIFF].phase_diff = phase_diff;
+    tok_d[ST_DIFF].epoch = epoch;
+
+    // Saturate the differences
+    tok_d[ST_SAT].time_error = sat32(64'($signed(tok_q[ST_SAT-1].time_diff)));
+    tok_d[ST_SAT].phase_dt = sat32(64'($signed(tok_q[ST_SAT-1].phase_diff)));
+
+    // Decide measurement, lock state and generation
+    begin
+      track_token_t       t;
+      logic         [7:0] misses_inc;
+      logic         [1:0] hits_inc;
+      logic               measured;
+      logic               lost;
+      t = tok_q[ST_MEAS-1];
+      misses_inc = (t.state.misses == 8'hff) ? 8'hff : t.state.misses + 8'd1;
+      hits_inc = t.state.hits + 2'd1;
+      measured = (t.op == OP_RESULT) && (t.status == CORR_OK) &&
+          (t.cn0 >= cfg_meas.lock_threshold) && !(t.running && t.lock == LOCK_ACQUIRING);
+      lost = 1'b0;
+      if (t.first) begin
+        tok_d[ST_MEAS].measured = measured;
+        tok_d[ST_MEAS].restart = 1'b0;
+        tok_d[ST_MEAS].take_handoff = 1'b0;
+        tok_d[ST_MEAS].lock_new = t.lock;
+        tok_d[ST_MEAS].misses_new = t.state.misses;
+        tok_d[ST_MEAS].hits_new = t.state.hits;
+        tok_d[ST_MEAS].generation_new = t.generation + 4'd1;
+
+        if (measured) begin
+          tok_d[ST_MEAS].reason = MISS_NONE;
+        end else begin
+          case (t.status)
+            CORR_OK: begin
+              tok_d[ST_MEAS].reason = (t.running && t.lock == LOCK_ACQUIRING) ? MISS_ACQUIRING :
+                  MISS_LOW_CN0;
+            end
+            CORR_EDGE: tok_d[ST_MEAS].reason = MISS_EDGE;
+            CORR_EMPTY: tok_d[ST_MEAS].reason = MISS_ACQUIRING;
+            CORR_UNSETTLED: tok_d[ST_MEAS].reason = MISS_NOT_SETTLED;
+            default: tok_d[ST_MEAS].reason = MISS_ABORTED;
+          endcase
+        end
+
+        if (t.op == OP_START) begin
+          tok_d[ST_MEAS].lock_new   = cfg_meas.warm ? LOCK_PULL_IN : LOCK_ACQUIRING;
+          tok_d[ST_MEAS].misses_new = '0;
+          tok_d[ST_MEAS].hits_new   = '0;
+        end else if (t.op == OP_RESULT && t.running) begin
+          if (t.lock != LOCK_ACQUIRING) begin
+            if (measured) begin
+              tok_d[ST_MEAS].misses_new = '0;
+              if (t.lock == LOCK_PULL_IN) begin
+                tok_d[ST_MEAS].hits_new = hits_inc;
+                if (hits_inc >= 2'd2) begin
+                  tok_d[ST_MEAS].lock_new = LOCK_TRACKING;
+                  tok_d[ST_MEAS].hits_new = '0;
+                end
+              end else begin
+                tok_d[ST_MEAS].lock_new = LOCK_TRACKING;
+              end
+            end else begin
+              tok_d[ST_MEAS].misses_new = misses_inc;
+              if (t.lock == LOCK_TRACKING) begin
+                tok_d[ST_MEAS].lock_new = LOCK_COASTING;
+              end
+              if (cfg_meas.miss_limit != '0 && misses_inc >= 8'(cfg_meas.miss_limit)) begin
+                lost = 1'b1;
+                tok_d[ST_MEAS].lock_new = LOCK_ACQUIRING;
+              end
+            end
+          end else begin
+            tok_d[ST_MEAS].restart = t.cfg_pending;
+            tok_d[ST_MEAS].take_handoff = t.pending && !t.cfg_pending &&
+                (t.state.handoff_seq == t.state.seq + 32'd1);
+          end
+          if (!(t.cfg_pending || lost)) begin
+            tok_d[ST_MEAS].generation_new = t.generation;
+          end
+        end
+        tok_d[ST_MEAS].lost = lost;
+      end
+    end
+
+    // Apply the gains
+    begin
+      track_token_t t;
+      t = tok_q[ST_GAIN-1];
+      tok_d[ST_GAIN].time_corr = toa_t'(54'(time_product) >>> 16);
+      tok_d[ST_GAIN].freq_corr = freq_t'(freq_product);
+      if (t.op == OP_RESULT && t.first && t.running && t.measured) begin
+        tok_d[ST_GAIN].state.rate = t.state.rate + 32'(rate_product >>> 2);
+        tok_d[ST_GAIN].state.jerk = t.state.jerk + 32'(rate_product >>> 5);
+      end
+    end
+
+    begin
+      track_token_t t;
+      t = tok_q[ST_CORR-1];
+      if (t.op == OP_RESULT && t.first && t.running && t.measured) begin
+        tok_d[ST_CORR].state.toa  = toa_corrected;
+        tok_d[ST_CORR].state.freq = freq_corrected;
+      end
+    end
+
+    tok_d[ST_SQUARE].period_square = square_product;
+
+    // Finish the record fields
+    tok_d[ST_DOPP].doppler_product = 64'(doppler_product);
+    tok_d[ST_DOPR].doppler_round = doppler_round;
+    tok_d[ST_DOP].doppler = sat32($signed(tok_q[ST_DOP-1].doppler_round) >>> 24);
+    tok_d[ST_RATEP].rate_product = 64'(rate_record_product);
+    tok_d[ST_RATE].doppler_rate = rate_round[63:32];
+    tok_d[ST_P1].phase_part = phase_part;
+    tok_d[ST_PF].phase_freq = 48'(phase_freq_product >>> 22);
+    tok_d[ST_PRR].phase_rate = 48'(phase_rate_product >>> 61);
+    tok_d[ST_P2].phase_sum = phase_sum;
+    tok_d[ST_PHASE].carrier_phase = carrier_phase;
+
+  end
+
+  // Pipeline registers
+  for (genvar s = 1; s <= LAST; s++) begin : g_stage
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        valid_q[s] <= 1'b0;
+      end else begin
+        valid_q[s] <= valid_q[s-1];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      tok_q[s] <= tok_d[s];
+    end
+  end
+
+  assign out_valid_o = valid_q[LAST];
+  assign out_token_o = tok_q[LAST];
+
+  // verilator lint_on UNUSEDSIGNAL
+
+  // One token per channel in the datapath
+  // The assertions sample rst_ni in their disable clause, which lint takes for a
+  // synchronous use of the asynchronous reset.
+  // verilator lint_off SYNCASYNCNET
+  for (genvar s = 1; s <= LAST; s++) begin : g_unique
+    for (genvar u = s + 1; u <= LAST; u++) begin : g_pair
+      `CTR_ASSERT(channel_unique_a,
+                  valid_q[s] && valid_q[u] |-> tok_q[s].channel != tok_q[u].channel)
+    end
+  end
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
