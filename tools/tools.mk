@@ -2,7 +2,7 @@
 
 # Simulator
 SIM_RUN ?= poppy sim
-SIM_RANDOM_STATE = --two-state=random:$(1) --two-state-module $(2)
+SIM_RANDOM_STATE ?= --two-state=random:{seed} --two-state-module {module}
 
 # Whole-design read for latches, loops, undriven and multiply driven nets
 ELAB_CHECK ?= gatesyn lint --rules chip --no-latches --portable
@@ -10,3 +10,18 @@ ELAB_CHECK ?= gatesyn lint --rules chip --no-latches --portable
 # Lint
 VERILATOR ?= verilator
 SLANG ?= slang
+
+# Synthesis and timing: $(call SYNTH_RUN,top,folder,parameters)
+SYNTH_THREADS ?= $(JOBS)
+SYNTH_EFFORT ?= medium
+SYNTH_MEMORY_LIMIT ?= 4096
+# Buffer signals that reach 8 or more register or macro data pins. Without
+# this the reports time such nets unbuffered, hundreds of ps late, although
+# layout repairs them.
+SYNTH_FIGURES ?= pin_trees 8
+SYNTH_RUN = gatesyn tools/synth.tcl -top $(1) -out $(2) -params "$(3)" \
+  -defines "$(SYNTH_DEFINES)" -list $(SYNTH_LIST) -sdc $(SYNTH_SDC) \
+  -libs "$(SYNTH_LIBS)" -macro_libs "$(SYNTH_MACRO_LIBS)" -lefs "$(SYNTH_LEFS)" \
+  -dont_use "$(SYNTH_DONT_USE)" -figures "$(SYNTH_FIGURES)" \
+  -memory_limit $(SYNTH_MEMORY_LIMIT) -threads $(SYNTH_THREADS) \
+  -effort $(SYNTH_EFFORT)
