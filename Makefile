@@ -74,3 +74,34 @@ mutants:
 
 clean:
 	rm -rf $(BUILD)
+# Synthesis and timing at the ASAP7 slow corner
+PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+SYNTH_LIBS = $(foreach group,AO INVBUF OA SEQ SIMPLE,\
+  $(wildcard $(PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_$(group)_RVT_SS_nldm_*.lib*))
+SYNTH_MACRO_LIBS = $(wildcard $(PLATFORM_DIR)/lib/NLDM/fakeram*.lib \
+  $(PLATFORM_DIR)/lib/NLDM/fakeregfile*.lib)
+SYNTH_LEFS = $(PLATFORM_DIR)/lef/asap7_tech_1x_201209.lef \
+  $(PLATFORM_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
+  $(wildcard $(PLATFORM_DIR)/lef/fakeram*.lef $(PLATFORM_DIR)/lef/fakeregfile*.lef)
+SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_SDC = syn/ctr.sdc
+SYNTH_DEFINES = CTR_RAM_MACROS
+SYNTH_LIST ?= $(RTL_F)
+SYNTH_UNITS = ctr_channelizer ctr_correlator ctr_track ctr_acq_engine \
+  ctr_scheduler ctr_dma ctr_regs ctr_wcapture ctr_wmem
+
+.PHONY: synth synth-units $(addprefix synth-,$(SYNTH_UNITS))
+
+# Full-size default build
+synth:
+	@echo "synth: $(TOP), build default"
+	@mkdir -p $(BUILD)/synth
+	$(call SYNTH_RUN,$(TOP),$(BUILD)/synth,$(PARAMS_default))
+
+# Each unit alone, with the same constraints
+synth-units: $(addprefix synth-,$(SYNTH_UNITS))
+
+$(addprefix synth-,$(SYNTH_UNITS)): synth-%:
+	@echo "synth: unit $*"
+	@mkdir -p $(BUILD)/synth/units/$*
+	$(call SYNTH_RUN,$*,$(BUILD)/synth/units/$*,)
