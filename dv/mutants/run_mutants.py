@@ -35,7 +35,11 @@ def run_mutant(row, tests, sim, out_root):
         lines = handle.readlines()
     number = int(row["line"]) - 1
     if number >= len(lines) or lines[number].strip() != row["old"]:
-        return row, "gone", "line no longer matches the table"
+        # The line may have moved: take the one exact match left in the file
+        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return row, "gone", "line no longer found once in the file"
+        number = matches[0]
     indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"] + "\n"
     with open(target, "w", encoding="utf-8") as handle:
