@@ -26,7 +26,7 @@ ci: lint elab test
 # Verilator and slang on each build
 lint: $(addprefix lint-,$(BUILDS))
 
-lint-%:
+$(addprefix lint-,$(BUILDS)): lint-%:
 	@echo "lint: verilator -Wall, build $*"
 	$(VERILATOR) --lint-only -Wall --top-module $(TOP) \
 	  $(foreach p,$(PARAMS_$*),-G$(p)) $(LINT_WAIVERS) -f $(RTL_F)
@@ -36,7 +36,7 @@ lint-%:
 # Whole-design read for latches, loops, undriven and multiply driven nets
 elab: $(addprefix elab-,$(BUILDS))
 
-elab-%:
+$(addprefix elab-,$(BUILDS)): elab-%:
 	@echo "elab: build $*"
 	@mkdir -p $(BUILD)/elab/$*
 	$(ELAB_CHECK) --top $(TOP) $(foreach p,$(PARAMS_$*),-G $(p)) \
