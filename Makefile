@@ -16,7 +16,7 @@ PARAMS_reduced := COMBINE_EN=0 CARRIER_PHASE_EN=0
 TEST_LISTS := dv/tests/unit.txt dv/tests/tests.txt
 ONLY ?=
 
-.PHONY: all ci lint elab test test-model test-sim accuracy detection mutants clean \
+.PHONY: all ci lint elab test test-model test-sim accuracy detection fairness mutants clean \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -66,6 +66,13 @@ DETECTION_TRIALS ?= 200
 detection:
 	@mkdir -p $(BUILD)/detection
 	$(PYTHON) dv/model/acq_detection.py --trials $(DETECTION_TRIALS) --out $(BUILD)/detection/t1.txt
+
+# Engine share of each client under saturation (T3)
+FAIRNESS_WINDOWS ?= 2
+FAIRNESS_WEIGHTS ?= 1:1:1:1 1:2:3:4 1:8:8:8
+fairness:
+	$(PYTHON) dv/unit/scheduler/run_fairness.py --sim "$(SIM_RUN)" --out $(BUILD)/fairness \
+	  --windows $(FAIRNESS_WINDOWS) $(FAIRNESS_WEIGHTS)
 
 # Deliberate one-line faults, each run against its listed test
 mutants:

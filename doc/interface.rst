@@ -242,7 +242,10 @@ set in every cycle in which the ingest FIFO holds off the stream.
 
 The sum of ``BUF_QUOTA`` may not exceed 64 and the sum of ``SLOT_QUOTA`` may
 not exceed 8. With the ramp combine built, a non-zero ``BUF_QUOTA`` is at
-least 4. A quota below the client's buffers in use is refused. A write of
+least 4. A ``BUF_QUOTA`` below the client's buffers in use plus the buffers
+of a reservation in progress for the client is refused, so the buffers in use
+never exceed the quota. A lowered ``SLOT_QUOTA`` is accepted and applies to
+the next collection. A write of
 ``OWNER[n]`` is refused while channel *n* is enabled or busy. Ring base and
 size writes are refused unless the ring is idle.
 
@@ -327,6 +330,26 @@ Offsets are from the page base ``0x1000 * (c + 1)``.
      - ``PEAK_VALUE[k]``
      - RO
      - Peak *k* value
+   * - ``0x100``
+     - ``SET_CMD``
+     - WO
+     - Retained-set command: [1:0] operation (1 retain, 2 search, 3
+       release), [5:4] set, [12:8] channel. Reads zero.
+   * - ``0x104``
+     - ``SET_RATE``
+     - RW
+     - Rate centre of the next search, a signed NCO rate word. Reset 0.
+   * - ``0x108``
+     - ``SET_RESULT``
+     - RO
+     - For the last acquisition result: [0] it searched a retained set,
+       [5:4] that set
+   * - ``0x110 + 4s``
+     - ``SET_STATUS[s]``
+     - RO
+     - Set *s* of this client: [1:0] state (0 free, 1 armed, 2 held, 3
+       releasing), [6:2] channel it was armed on, [10:8] bursts, [15:12]
+       searches queued or running, [24:16] decimation *R*
    * - ``0x400 + 64n``
      - channel window
      - RW
@@ -334,7 +357,40 @@ Offsets are from the page base ``0x1000 * (c + 1)``.
        access them.
 
 A read of ``ACQ_STATUS`` clears its valid bit. Every acquisition register
-reads zero after reset, and a new result replaces the whole set.
+reads zero after reset, and a new result replaces the whole set, including
+``SET_RESULT``.
+
+Each client has four retained snapshot sets, and its page names only its
+own. A ``SET_CMD`` write is carried out in the cycle it is accepted. It is
+refused with ``PSLVERR``, and changes nothing, in these cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Operation
+     - Refused when
+   * - Retain
+     - The channel is not below 24 or not owned by this client, the set is
+       not free, or another set of this client is armed on the channel
+   * - Search
+     - The channel is not below 24 or not owned by this client, the set is
+       not held, the channel's active *R* differs from the set's, or this
+       client already has 8 searches queued or running
+   * - Release
+     - The set is free or releasing, or it is held with a search queued or
+       running
+   * - 0
+     - Always
+
+A retain arms the set on the channel. The next capture job of that channel
+for this client that finishes verification leaves its buffers and snapshots
+in the set, which is then held. A search queues a search of the held set with
+the channel's preamble and ``SET_RATE`` as rate centre, behind the client's
+capture jobs. A release frees an armed set at once, and returns a held set's
+buffers to the pool before the set reads free. A held set's buffers count
+against the client's ``BUF_QUOTA``. The scheduler chapter gives the jobs that
+searches make and how they are verified and reported.
 
 Channel registers
 ~~~~~~~~~~~~~~~~~
@@ -456,7 +512,7 @@ at ``base + 32 * (HEAD mod size)``. Word *w* is beat *w*.
      - Field
    * - 0
      - 53:0
-     - Time of arrival of the preamble start, input samples, 48.6 unsigned
+     - Time of arrival of the preamble peak, input samples, 48.6 unsigned
    * - 0
      - 58:54
      - Channel
@@ -495,6 +551,13 @@ at ``base + 32 * (HEAD mod size)``. Word *w* is beat *w*.
    * - 3
      - 63:48
      - Zero
+
+The time of arrival is the timestamp of the interpolated correlation peak.
+Because the preamble's symbols are rectangular and sampled four times per
+symbol, the peak lies on average half a decimated sample (*R* / 2 input
+samples) after the edge that starts the first symbol. The offset is the same
+for every burst of a channel, so it cancels in time differences at one *R*.
+The carrier phase refers to the same instant.
 
 A record without a measurement carries the predicted time of arrival,
 Doppler and rate, and its miss reason.
@@ -597,6 +660,11 @@ Conflicts on one resource
      - The read returns the count before the carry, and the held high word
        matches it
    * - A quota write below the buffers in use
+     - Refused with ``PSLVERR``, also while a reservation in progress would
+       take the buffers in use above it
+   * - A ``SET_CMD`` release and the end of the armed set's job in one cycle
+     - The release wins, and the job's buffers are freed
+   * - A ``SET_CMD`` on a set or channel of another client
      - Refused with ``PSLVERR``
    * - An owner write while the channel is enabled or busy
      - Refused with ``PSLVERR``

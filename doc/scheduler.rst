@@ -1,11 +1,13 @@
 Scheduler
 =========
 
-The scheduler turns the windows of acquiring channels into acquisition jobs.
-It lends the eight acquisition slots (24 to 31) to snapshot captures,
-reserves snapshot buffers in the buffer pool, queues finished collections per
-client, dispatches them to the acquisition engine, verifies the engine's
-peaks on the correlator and hands the first good peak to the tracking bank.
+The scheduler turns the windows of acquiring channels into acquisition jobs
+and shares the acquisition engine among the four clients. It lends the eight
+acquisition slots (24 to 31) to snapshot collections, reserves snapshot
+buffers in the buffer pool, queues finished collections and searches over
+retained snapshot sets per client, dispatches them to the engine by weighted
+deficit round robin, verifies the engine's peaks on the correlator while no
+tracking window waits, and hands the first good peak to the tracking bank.
 Every decision is taken by one sequential control path per stage, so the
 order of events below is exact.
 
@@ -17,7 +19,7 @@ combine).
 Job states
 ----------
 
-Each channel has at most one job at a time. Its state is one of the
+Each channel has at most one capture job at a time. Its state is one of the
 following.
 
 .. list-table::
@@ -27,9 +29,10 @@ following.
    * - State
      - Meaning
    * - Idle
-     - No job. The channel's next acquisition window starts a collection.
+     - No job. The channel's next acquisition window can start a collection.
    * - Collecting
-     - *B* buffers are reserved and snapshots are being captured.
+     - *B* buffers and one acquisition slot are reserved and snapshots are
+       being captured.
    * - Queued
      - All *B* snapshots are in and the job waits in its client's queue.
    * - Running
@@ -39,7 +42,8 @@ following.
 
 A job carries the client and generation of the window that started it. The
 client is the one whose buffers it holds, and freeing a buffer always credits
-that client.
+that client. Searches over retained sets are separate jobs and never change a
+channel's job state.
 
 Windows and collections
 -----------------------
@@ -55,19 +59,42 @@ next offer.
 An offer is ignored when its generation differs from the channel's present
 generation, or when the channel's job is queued, running or verifying.
 
-When the channel is idle, the scheduler asks the buffer pool for *B* buffers
-for the window's client in one request. If the pool refuses, the window is
-skipped and the channel stays idle, so a quota never fills with partial
-jobs. If the pool grants, the job enters the collecting state with the
-granted buffers in the order the pool returns them (buffer *k* holds burst
-*k*), and the same window is captured as burst 0.
+A collection reserves everything it needs before it starts, so a quota never
+fills with partial jobs. When the channel is idle, the offer starts a
+collection only if all of the following hold.
+
+#. An acquisition slot is free.
+#. The client holds fewer slots than its ``SLOT_QUOTA``.
+#. No other channel of the same client that is waiting for a collection has
+   waited longer (see below).
+#. The buffer pool grants *B* buffers for the window's client in one request.
+
+The slot is the lowest-numbered free one. The collection keeps it for all of
+its windows, from the grant until its last snapshot closes, so the slot time
+of every window of the collection is reserved before the first capture. If
+any condition fails, the window is skipped and counted, and the channel
+becomes a waiting channel of its client unless it already is one.
+
+A waiting channel keeps its place until it starts a collection or its
+generation changes. Among the waiting channels of one client, the one that
+started waiting first is served first. A channel that is not waiting (for
+example one whose job has just finished) goes behind every waiting channel of
+its client. So channels searching for absent satellites cannot keep another
+channel of the same client from ever acquiring. For example, with a slot quota
+of 2 and three channels whose windows start 0.1 ms apart, the third channel
+gets a slot as soon as one of the first two finishes its collection, and the
+channel that finished waits for the next free slot.
+
+When the pool grants, the job enters the collecting state with the granted
+buffers in the order the pool returns them (buffer *k* holds burst *k*), and
+the same window is captured as burst 0.
 
 A collecting job whose generation differs from the offer's generation is
-stale. If none of its captures is open, its buffers are freed and the offer
-is treated as for an idle channel. Otherwise the offer is skipped and
-counted. A collecting job is also cancelled, with its buffers freed, as soon
-as its channel's generation changes and none of its captures is open, so a
-disabled or reassigned channel never keeps buffers.
+stale. If none of its captures is open, its buffers and slot are freed and the
+offer is then treated as for an idle channel. Otherwise the offer is skipped
+and counted. A collecting job is also cancelled, with its buffers and slot
+freed, as soon as its channel's generation changes and none of its captures
+is open, so a disabled or reassigned channel never keeps buffers.
 
 Snapshot capture
 ----------------
@@ -104,44 +131,122 @@ The 20 *R* input samples between the epoch and the snapshot start let the
 CIC and FIR fill with samples mixed at the new frequency before the first
 snapshot sample.
 
-The window descriptor has kind ``WIN_SNAPSHOT``, the borrowed slot, the
+The window descriptor has kind ``WIN_SNAPSHOT``, the collection's slot, the
 channel, the job's client and generation, the offer's ``seq``, buffer *k* of
 the job, burst *k*, and the offer's correlation settings with ``offsets``
 set to 64.
 
-The slot is the lowest-numbered free acquisition slot, and it is borrowed
-only while the client holds fewer slots than its ``SLOT_QUOTA``. A slot is
-free from the moment its snapshot close is accepted. In the cycle in which
-the NCO update would be sent, the scheduler checks the epoch. If the present
-time has reached *E* (``time_reached(now, E)``), the capture is skipped.
-Otherwise the update is sent in that cycle and the window is opened after it.
-
-A capture that finds no slot or a passed epoch is skipped and counted, and
-the job stays at burst *k* for the channel's next window. While a job's
-capture is open, further offers of that channel are skipped and counted.
+In the cycle in which the NCO update would be sent, the scheduler checks the
+epoch. If the present time has reached *E* (``time_reached(now, E)``), the
+capture is skipped and counted, and the job stays at burst *k* for the
+channel's next window. Otherwise the update is sent in that cycle and the
+window is opened after it. While a job's capture is open, further offers of
+that channel are skipped and counted.
 
 Snapshot closes
 ---------------
 
-Each snapshot close frees its slot. A close with ``aborted`` or
-``unsettled`` set does not count, and the job captures burst *k* again at the
-channel's next window. Otherwise the scheduler keeps the close's
-``first_time`` for burst *k*. After burst *B* - 1 it also keeps the whole
-close event, and the job enters the queued state and joins the tail of its
-client's queue.
+A close with ``aborted`` or ``unsettled`` set does not count, and the job
+captures burst *k* again at the channel's next window. Otherwise the
+scheduler keeps the close's ``first_time`` for burst *k*. After burst *B* - 1
+it also keeps the whole close event, frees the collection's slot, and the job
+enters the queued state and joins the tail of its client's capture queue.
 
 Skips are counted per client in a counter inside the scheduler. The counter
 is not visible in the register map.
 
-Dispatch
---------
+Retained snapshot sets
+----------------------
 
-When the engine is free, the scheduler serves the four client queues round
-robin, starting with the client after the one served last and skipping empty
-queues. It takes the oldest job of the chosen queue. If the job's generation
-differs from the channel's present generation, the job is discarded, its
-buffers are freed and no result is reported. Otherwise it is sent to the
-engine with these fields.
+Each client has four retained sets, numbered 0 to 3 on its own page. A set
+keeps the snapshots of one capture job so that the client can search them
+again with other preambles or rate centres. Searches use the engine without
+new captures, so a client can keep the engine busy with them. You drive the
+sets through ``SET_CMD`` (see the register map).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - State
+     - Meaning
+   * - Free
+     - The set holds nothing.
+   * - Armed
+     - The set waits for the next capture job of its channel to finish.
+   * - Held
+     - The set holds the *B* buffers and the kept snapshots of one job.
+   * - Releasing
+     - The set's buffers are being returned to the pool.
+
+A retain command arms a free set on a channel that the client owns. When a
+capture job of that channel and client finishes verification, its buffers and
+kept snapshots move into the set instead of being freed, and the set is held.
+A job discarded before verification leaves the set armed. A held set keeps
+its buffers, so they count against the client's ``BUF_QUOTA``.
+
+A search command queues one search over a held set, with a channel that the
+client owns and whose active ratio equals the set's *R*, and the rate centre
+in ``SET_RATE``. The search takes that channel's generation when it is
+queued. A client can have at most 8 searches queued or running. The search
+job has the set's buffers, first sample times and last snapshot, the search
+channel's preamble, preamble length, hypotheses, CFAR settings and verify
+count, and ``centre_rate`` from the command. Its peaks are verified with the
+search channel's preamble, and a verified peak is handed to the search
+channel.
+
+A release command frees an armed set at once. A held set with no search
+queued or running goes to releasing, its buffers are freed one per cycle, and
+it is then free. A release that meets the end of the set's job in the same
+cycle wins, and the job's buffers are freed as usual.
+
+The kept snapshots live in 40 stores, one per channel and one per set. A
+retain swaps the channel's store with the set's spare store, so no snapshot
+is copied.
+
+Queues and weighted dispatch
+----------------------------
+
+Each client has a capture queue and a search queue. Within a client, a capture
+job always goes ahead of the searches, so a new collection waits only for
+other clients' turns.
+
+Before any dispatch, the scheduler discards a job at the head of a client's
+queues whose channel moved on, without waiting for the engine. A capture job
+moved on when its generation differs from the channel's present generation or
+the channel's owner is no longer the job's client. Its buffers are freed and
+no result is reported. A search moved on under the same rules, or when its
+set is not held or the channel's active *R* differs from the set's. It is
+dropped and counts as finished for its set.
+
+The engine is shared by deficit round robin with weights 1 to 8
+(``WEIGHT[c]``). Each client *c* has a signed deficit *D*\ :sub:`c`, 0 after
+reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Event
+     - Deficit change
+   * - Job handed to the engine
+     - *D*\ :sub:`c` - (64 + 2\ *G*) × 256
+   * - Engine result taken
+     - *D*\ :sub:`c` + (64 + 2\ *G*) × 256 - ``cycles`` of the result
+   * - No client with a queued job has *D*\ :sub:`c` > 0
+     - *D*\ :sub:`c` + ``WEIGHT[c]`` × 2,048 for every client with a queued
+       job, once per cycle
+   * - Queues empty and *D*\ :sub:`c` > 0
+     - *D*\ :sub:`c` = 0
+
+Each job is therefore charged its exact engine cycles, and deficits carry
+over between rounds. When the engine can take a job, the scheduler serves the
+next client after the one served last, round robin, that has a queued job and
+*D*\ :sub:`c` > 0. The quantum of 2,048 cycles per weight unit is far smaller
+than a job (35,800 cycles at *R* = 64 with four bursts), so a light client's
+jobs spread evenly among the heavy clients' jobs.
+
+The dispatched job has these fields.
 
 .. list-table::
    :header-rows: 1
@@ -150,7 +255,8 @@ engine with these fields.
    * - Field
      - Value
    * - ``channel``, ``client``, ``generation``
-     - Those of the job
+     - Those of the job (for a search, the search channel and the generation
+       it took)
    * - ``bursts``
      - *B*
    * - ``buffer[k]``
@@ -160,11 +266,14 @@ engine with these fields.
    * - ``last_nco``, ``last_close``
      - ``nco`` and ``close_time`` of the snapshot of burst *B* - 1
    * - ``cfg``
-     - Correlation settings of that snapshot (``offsets`` is 64)
+     - Correlation settings of that snapshot (``offsets`` is 64). A search
+       takes the preamble and preamble length of its channel.
    * - ``guard_rows``
      - *G*
-   * - ``centre_freq``, ``centre_rate``
-     - Search centre and rate centre of the offer of burst *B* - 1
+   * - ``centre_freq``
+     - Search centre of the offer of burst *B* - 1
+   * - ``centre_rate``
+     - Rate centre of that offer, or the search's rate centre
    * - ``hypotheses``, ``cfar``, ``verify_count``
      - The channel's active ``ACQ`` and ``CFAR_THRESHOLD`` settings at dispatch
 
@@ -175,14 +284,20 @@ The scheduler takes one engine result at a time and holds the engine's
 result stream until the result has been reported. It checks the first
 min(``verify_count``, ``count``) peaks in the order of the peak list, which
 is strongest first. Before each check, and again before a hand-off, it
-compares the job's generation with the channel's present generation. A
-mismatch ends the job at once with ``found`` = 0.
+compares the job's generation with the channel's present generation and the
+job's client with the channel's owner. A mismatch ends the job at once with
+``found`` = 0.
 
 A check is one correlator verification job with ``close`` set to the kept
-close event of burst *B* - 1, ``verify`` = 1, ``bin`` set to the peak's bin
-and ``first_row`` = *G*. The first peak whose result has status ``CORR_OK``
-and ``cn0`` at least the channel's active ``LOCK`` threshold is handed to the
-tracking bank with these values.
+close event of burst *B* - 1 (with the job's ``cfg``), ``verify`` = 1, ``bin``
+set to the peak's bin and ``first_row`` = *G*. The scheduler offers it only
+in a cycle after one in which no tracking window waited at the correlator,
+and the correlator starts it only while none waits, so a tracking window waits
+behind at most one verification job of at most 2,048 cycles.
+
+The first peak whose result has status ``CORR_OK`` and ``cn0`` at least the
+channel's active ``LOCK`` threshold is handed to the tracking bank with these
+values.
 
 .. list-table::
    :header-rows: 1
@@ -206,17 +321,19 @@ tracking bank with these values.
    * - ``cn0``
      - ``cn0`` of the verification result
 
-The tracking bank answers every hand-off with an acknowledgement. The result
-is found when the bank accepts it, and the acknowledgement's sequence number
-is reported. When no peak passes, when the bank refuses the hand-off, or when
+The tracking bank answers every hand-off with an acknowledgement, and it
+discards a hand-off whose generation no longer matches. The result is found
+when the bank accepts it, and the acknowledgement's sequence number is
+reported. When no peak passes, when the bank refuses the hand-off, or when
 the generation no longer matches, the result is reported with ``found`` = 0.
 
 Release and report
 ------------------
 
-At the end of verification the job's *B* buffers are freed, one per cycle in
-burst order, the channel returns to idle and one report is sent to the
-registers of the job's client.
+At the end of verification one report is sent to the registers of the job's
+client. Then the job's *B* buffers are kept in an armed set (see above) or
+freed one per cycle in burst order, and the channel returns to idle. A search
+keeps its set's buffers and counts as finished for the set.
 
 .. list-table::
    :header-rows: 1
@@ -234,13 +351,89 @@ registers of the job's client.
      - ``cn0`` of the handed-off peak, zero when not found
    * - ``count``, ``peaks``
      - The engine's peak count and peak list
+   * - search, set
+     - Whether the job searched a retained set, and which one
+       (``SET_RESULT``)
 
 A job discarded at dispatch and a collection cancelled for a stale generation
 produce no report.
+
+Generations
+-----------
+
+The tracking bank changes a channel's generation when the channel is enabled
+or disabled, changes owner (which needs it disabled), leaves ACQUIRING, takes
+a hand-off or makes a new configuration active. The scheduler discards work of
+an old generation at every stage.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Stage
+     - Outcome of a generation change
+   * - Collecting
+     - The collection is cancelled once no capture is open, and its buffers
+       and slot are freed. A capture closing with the old generation still
+       completes the collection, which is then discarded as queued.
+   * - Queued
+     - The job is discarded from the head of its queue without engine time,
+       and its buffers are freed.
+   * - Running
+     - The result is reported with ``found`` = 0 and no verification, and the
+       buffers are freed (or kept by an armed set).
+   * - Verifying
+     - No further check and no hand-off are issued, the result is reported
+       with ``found`` = 0 and the buffers are freed. A hand-off already
+       offered is refused by the tracking bank.
+
+Fences
+------
+
+Every request is checked against the owner table. A client's page can name
+only its own sets, and a set command is refused unless its channel is owned by
+the client. Jobs are discarded when the channel's owner is no longer the
+job's client, so work of one client never seeds another client's channel or
+uses its engine share. Buffers are always freed to the client that reserved
+them, and quota writes are checked against the buffers in use and those of a
+reservation in progress.
+
+Checks
+------
+
+The scheduler carries concurrent assertions on its handshakes and
+invariants. The correlator reservation is checked by ``ctr_sched_reserve`` in
+a form that a bounded proof can take (one expression per assertion).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Property
+   * - ``NoVerifyWhileTrackingWaits``
+     - No verification job starts in a cycle in which a tracking window waits
+   * - ``VerifyOfferedAfterClear``
+     - A verification offer rises only after a cycle without a waiting
+       tracking window
+   * - ``TrackingBehindOneVerify``
+     - A waiting tracking window is passed by at most one verification job
+   * - ``TrackingVerifyWaitBound``
+     - A tracking window waits at most 2,052 cycles behind a verification
+       (the 2,048-cycle job and its result hand-over)
+   * - ``BufQuotaCoversUse``
+     - Buffers in use never exceed the client's ``BUF_QUOTA``
+   * - ``SlotQuotaKept``
+     - A collection is granted only below the client's ``SLOT_QUOTA``
+   * - ``GrantOnlyOldestWaiter``
+     - A collection is granted only to the longest waiting channel of its
+       client
+   * - ``FreeHeldBuffer``
+     - Only buffers held by a job or a set are freed
 
 Without the ramp combine
 ------------------------
 
 With ``COMBINE_EN`` = 0 every job has one burst and *G* is 0, so a snapshot
-is 319 samples long, starts at the window's own start and is dispatched as
-soon as it closes.
+is 319 samples long, starts at the window's own start, is queued as soon as
+it closes and is charged 64 × 256 cycles at hand-over.

@@ -65,7 +65,13 @@
 #define CTR_ACQ_HANDOFF_SEQ          0x044u
 #define CTR_PEAK_POS(k)              (0x060u + 8u * (uint32_t)(k))
 #define CTR_PEAK_VALUE(k)            (0x064u + 8u * (uint32_t)(k))
+#define CTR_SET_CMD                  0x100u
+#define CTR_SET_RATE                 0x104u
+#define CTR_SET_RESULT               0x108u
+#define CTR_SET_STATUS(s)            (0x110u + 4u * (uint32_t)(s))
 #define CTR_CHAN(n)                  (0x400u + 64u * (uint32_t)(n))
+#define CTR_NUM_SETS                 4u
+#define CTR_SEARCH_DEPTH             8u
 
 #define CTR_RING_CTRL_ENABLE         (1u << 0)
 #define CTR_RING_STATUS_ENABLED      (1u << 0)
@@ -87,6 +93,24 @@
 #define CTR_PEAK_POS_ROW(v)          ((v) & 0x3Fu)
 #define CTR_PEAK_POS_BIN(v)          (((v) >> 8) & 0xFFu)
 #define CTR_PEAK_POS_HYPOTHESIS(v)   (((v) >> 16) & 0x1Fu)
+
+#define CTR_SET_OP_RETAIN            1u
+#define CTR_SET_OP_SEARCH            2u
+#define CTR_SET_OP_RELEASE           3u
+#define CTR_SET_COMMAND(op, set, channel) \
+  (((uint32_t)(op) & 0x3u) | (((uint32_t)(set) & 0x3u) << 4) | \
+   (((uint32_t)(channel) & 0x1Fu) << 8))
+#define CTR_SET_RESULT_SEARCH        (1u << 0)
+#define CTR_SET_RESULT_SET(v)        (((v) >> 4) & 0x3u)
+#define CTR_SET_STATE(v)             ((v) & 0x3u)
+#define CTR_SET_STATE_FREE           0u
+#define CTR_SET_STATE_ARMED          1u
+#define CTR_SET_STATE_HELD           2u
+#define CTR_SET_STATE_RELEASING      3u
+#define CTR_SET_STATUS_CHANNEL(v)    (((v) >> 2) & 0x1Fu)
+#define CTR_SET_STATUS_BURSTS(v)     (((v) >> 8) & 0x7u)
+#define CTR_SET_STATUS_SEARCHES(v)   (((v) >> 12) & 0xFu)
+#define CTR_SET_STATUS_DECIM(v)      (((v) >> 16) & 0x1FFu)
 
 /* Channel window, offsets from CTR_CHAN(n) of the owner's page */
 #define CTR_CHAN_CTRL                0x00u

@@ -4,6 +4,7 @@
 
 module ctr_regs
   import ctr_pkg::*;
+  import ctr_sched_pkg::*;
 #(
     parameter bit COMBINE_EN = 1'b1,
     parameter bit CARRIER_PHASE_EN = 1'b1
@@ -32,6 +33,11 @@ module ctr_regs
     output logic         [ NUM_CLIENTS-1:0][6:0] buf_quota_o,
     output logic         [ NUM_CLIENTS-1:0][3:0] slot_quota_o,
     input  logic         [ NUM_CLIENTS-1:0][6:0] buf_in_use_i,
+    input  logic         [ NUM_CLIENTS-1:0][2:0] quota_hold_i,
+    output logic                                 set_cmd_valid_o,
+    output set_cmd_t                             set_cmd_o,
+    input  set_status_t  [    NUM_SETS-1:0]      set_status_i,
+    input  logic         [ NUM_CLIENTS-1:0]      search_full_i,
     input  logic                                 cfg_epoch_valid_i,
     input  channel_t                             cfg_epoch_channel_i,
     input  logic         [NUM_CHANNELS-1:0]      chan_busy_i,
@@ -43,6 +49,8 @@ module ctr_regs
     input  ring_status_t [ NUM_CLIENTS-1:0]      ring_status_i,
     input  logic                                 acq_report_valid_i,
     input  acq_report_t                          acq_report_i,
+    input  logic                                 acq_report_search_i,
+    input  set_id_t                              acq_report_set_i,
     output logic         [ NUM_CLIENTS-1:0]      irq_client_o,
     output logic                                 irq_mgmt_o
 );
@@ -98,6 +106,11 @@ module ctr_regs
   localparam logic [11:0] CLIENT_ACQ_HANDOFF_SEQ = 12'h044;
   localparam logic [11:0] CLIENT_PEAKS_FIRST = 12'h060;
   localparam logic [11:0] CLIENT_PEAKS_END = 12'h0A0;
+  localparam logic [11:0] CLIENT_SET_CMD = 12'h100;
+  localparam logic [11:0] CLIENT_SET_RATE = 12'h104;
+  localparam logic [11:0] CLIENT_SET_RESULT = 12'h108;
+  localparam logic [11:0] CLIENT_SET_STATUS_FIRST = 12'h110;
+  localparam logic [11:0] CLIENT_SET_STATUS_END = 12'h120;
   localparam logic [11:0] CLIENT_CHAN_FIRST = 12'h400;
   localparam logic [11:0] CLIENT_CHAN_END = 12'hA00;
 
@@ -111,6 +124,8 @@ module ctr_regs
   typedef struct packed {
     logic                  valid;
     logic                  found;
+    logic                  search;
+    set_id_t               set;
     channel_t              channel;
     generation_t           generation;
     logic [3:0]            count;
@@ -134,6 +149,7 @@ module ctr_regs
   client_t ring_client;
   client_t quota_client;
   logic [2:0] peak_index;
+  set_id_t status_set;
 
   // Access outcome
   logic hit;
@@ -159,6 +175,7 @@ module ctr_regs
   logic [NUM_CLIENTS-1:0][31:0] ring_tail_q;
   logic [NUM_CLIENTS-1:0][31:0] ring_threshold_q;
   logic [NUM_CLIENTS-1:0][31:0] timeout_q;
+  logic [NUM_CLIENTS-1:0][31:0] set_rate_q;
   acq_store_t [NUM_CLIENTS-1:0] acq_q;
   logic [15:0] count_high_q;
   logic [19:0] pps_high_q;
@@ -176,6 +193,18 @@ module ctr_regs
   logic [31:0] tail_step;
   logic [31:0] tail_room;
   logic [31:0] feature_word;
+
+  // Set commands
+  set_op_e command_op;
+  set_id_t command_set;
+  channel_t command_channel;
+  // Only the state, ratio and search count of the named set are checked
+  // verilator lint_off UNUSEDSIGNAL
+  set_status_t command_status;
+  // verilator lint_on UNUSEDSIGNAL
+  logic command_owned;
+  logic command_armed_elsewhere;
+  logic command_ok;
 
   // PPS latch
   sample_time_t pps_count;
@@ -207,6 +236,7 @@ module ctr_regs
   assign ring_client = offset[5:4];
   assign quota_client = offset[3:2];
   assign peak_index = offset[5:3] + 3'd4;
+  assign status_set = offset[3:2];
 
   for (genvar n = 0; n < NUM_CHANNELS; n++) begin : g_enabled
     assign chan_enabled[n] = chan_cfg_o[n].enable;
@@ -233,6 +263,42 @@ module ctr_regs
     feature_word[12:8] = 5'(NUM_CHANNELS);
     feature_word[18:16] = 3'(NUM_CLIENTS);
     feature_word[27:24] = 4'(NUM_ACQ_SLOTS);
+  end
+
+  // Check a set command against the owner table and the client's own sets
+  assign command_op = set_op_e'(pwdata_i[1:0]);
+  assign command_set = pwdata_i[5:4];
+  assign command_channel = pwdata_i[12:8];
+  assign command_status = set_status_i[{client, command_set}];
+  assign command_owned = command_channel < channel_t'(NUM_CHANNELS) &&
+      owner_q[command_channel] == client;
+
+  always_comb begin
+    command_armed_elsewhere = 1'b0;
+    for (int unsigned s = 0; s < SETS_PER_CLIENT; s++) begin
+      if (set_status_i[{client, set_id_t'(s)}].state == SET_ARMED &&
+          set_status_i[{client, set_id_t'(s)}].channel == command_channel) begin
+        command_armed_elsewhere = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    case (command_op)
+      SET_OP_RETAIN: begin
+        command_ok = command_owned && command_status.state == SET_FREE && !command_armed_elsewhere;
+      end
+      SET_OP_SEARCH: begin
+        command_ok = command_owned && command_status.state == SET_HELD &&
+            chan_cfg_o[command_channel].corr.decim == command_status.decim &&
+            !search_full_i[client];
+      end
+      SET_OP_RELEASE: begin
+        command_ok = command_status.state == SET_ARMED ||
+            (command_status.state == SET_HELD && command_status.searches == '0);
+      end
+      default: command_ok = 1'b0;
+    endcase
   end
 
   // Look up the register, its rules and its value
@@ -300,7 +366,7 @@ module ctr_regs
             hit = 1'b1;
             value_ok = pwdata_i <= 32'(BUF_QUOTA_TOTAL) &&
                 (pwdata_i == '0 || pwdata_i >= 32'(BUF_QUOTA_MIN)) &&
-                pwdata_i >= 32'(buf_in_use_i[quota_client]) &&
+                pwdata_i >= 32'(buf_in_use_i[quota_client]) + 32'(quota_hold_i[quota_client]) &&
                 buf_quota_sum - 9'(buf_quota_q[quota_client]) + 9'(pwdata_i[6:0]) <=
                 9'(BUF_QUOTA_TOTAL);
             read_value = 32'(buf_quota_q[quota_client]);
@@ -412,8 +478,30 @@ module ctr_regs
           read_only = 1'b1;
           read_value = acq_q[client].handoff_seq;
         end
+        CLIENT_SET_CMD: begin
+          hit = 1'b1;
+          value_ok = command_ok;
+        end
+        CLIENT_SET_RATE: begin
+          hit = 1'b1;
+          read_value = set_rate_q[client];
+        end
+        CLIENT_SET_RESULT: begin
+          hit = 1'b1;
+          read_only = 1'b1;
+          read_value[0] = acq_q[client].search;
+          read_value[5:4] = acq_q[client].set;
+        end
         default: begin
-          if (offset >= CLIENT_PEAKS_FIRST && offset < CLIENT_PEAKS_END) begin
+          if (offset >= CLIENT_SET_STATUS_FIRST && offset < CLIENT_SET_STATUS_END) begin
+            hit = 1'b1;
+            read_only = 1'b1;
+            read_value[1:0] = set_status_i[{client, status_set}].state;
+            read_value[6:2] = set_status_i[{client, status_set}].channel;
+            read_value[10:8] = set_status_i[{client, status_set}].bursts;
+            read_value[15:12] = 4'(set_status_i[{client, status_set}].searches);
+            read_value[24:16] = set_status_i[{client, status_set}].decim;
+          end else if (offset >= CLIENT_PEAKS_FIRST && offset < CLIENT_PEAKS_END) begin
             hit = 1'b1;
             read_only = 1'b1;
             if (!offset[2]) begin
@@ -529,6 +617,7 @@ module ctr_regs
       ring_tail_q <= '0;
       ring_threshold_q <= '{default: 32'd1};
       timeout_q <= '0;
+      set_rate_q <= '0;
     end else if (accepted_write && client_page) begin
       if (offset == CLIENT_RING_TAIL) begin
         ring_tail_q[client] <= pwdata_i;
@@ -544,6 +633,9 @@ module ctr_regs
       end
       if (offset == CLIENT_IRQ_TIMEOUT) begin
         timeout_q[client] <= pwdata_i;
+      end
+      if (offset == CLIENT_SET_RATE) begin
+        set_rate_q[client] <= pwdata_i;
       end
     end
   end
@@ -594,6 +686,8 @@ module ctr_regs
         if (acq_report_valid_i && acq_report_i.client == client_t'(c)) begin
           acq_q[c].valid <= 1'b1;
           acq_q[c].found <= acq_report_i.found;
+          acq_q[c].search <= acq_report_search_i;
+          acq_q[c].set <= acq_report_set_i;
           acq_q[c].channel <= acq_report_i.channel;
           acq_q[c].generation <= acq_report_i.generation;
           acq_q[c].count <= acq_report_i.count;
@@ -707,6 +801,14 @@ module ctr_regs
     end
   end
 
+  // Pass an accepted set command to the scheduler
+  assign set_cmd_valid_o = accepted_write && client_page && offset == CLIENT_SET_CMD;
+  assign set_cmd_o.op = command_op;
+  assign set_cmd_o.client = client;
+  assign set_cmd_o.set = command_set;
+  assign set_cmd_o.channel = command_channel;
+  assign set_cmd_o.rate = set_rate_q[client];
+
   assign chan_owner_o = owner_q;
   assign carrier_freq_o = carrier_freq_q;
   assign client_weight_o = weight_q;
@@ -729,6 +831,7 @@ module ctr_regs
   end
   for (genvar c = 0; c < NUM_CLIENTS; c++) begin : g_quota_check
     `CTR_ASSERT(BufQuotaMinimum, buf_quota_q[c] == '0 || buf_quota_q[c] >= 7'(BUF_QUOTA_MIN))
+    `CTR_ASSERT(BufQuotaCoversUse, buf_in_use_i[c] <= buf_quota_q[c])
     `CTR_ASSERT(
         RingSizeRange,
         ring_size_q[c] >= 5'(RING_SIZE_LOG2_MIN) && ring_size_q[c] <= 5'(RING_SIZE_LOG2_MAX))

@@ -7,7 +7,7 @@ module ctr_sched_capture
   import ctr_sched_pkg::*;
 #(
     parameter bit COMBINE_EN = 1'b1,
-    localparam int unsigned FIRST_ADDR_W = $clog2(NUM_CHANNELS * MAX_BURSTS)
+    localparam int unsigned FIRST_ADDR_W = $clog2(NUM_STORES * MAX_BURSTS)
 ) (
     input  logic                                    clk_i,
     input  logic                                    rst_ni,
@@ -15,6 +15,7 @@ module ctr_sched_capture
     input  chan_cfg_t      [NUM_CHANNELS-1:0]       chan_cfg_i,
     input  generation_t    [NUM_CHANNELS-1:0]       chan_generation_i,
     input  logic           [ NUM_CLIENTS-1:0][ 3:0] slot_quota_i,
+    input  store_t         [NUM_CHANNELS-1:0]       chan_store_i,
     input  logic                                    acq_window_valid_i,
     input  acq_window_t                             acq_window_i,
     output logic                                    reserve_valid_o,
@@ -23,6 +24,7 @@ module ctr_sched_capture
     input  logic                                    reserve_done_i,
     input  logic                                    reserve_granted_i,
     input  buffer_t        [  MAX_BURSTS-1:0]       reserve_buffers_i,
+    output logic           [ NUM_CLIENTS-1:0][ 2:0] quota_hold_o,
     output logic                                    open_valid_o,
     input  logic                                    open_ready_i,
     output window_desc_t                            open_o,
@@ -38,7 +40,7 @@ module ctr_sched_capture
     output logic           [FIRST_ADDR_W-1:0]       first_addr_o,
     output sample_time_t                            first_data_o,
     output logic                                    last_write_o,
-    output channel_t                                last_addr_o,
+    output store_t                                  last_addr_o,
     output last_snapshot_t                          last_data_o,
     output chan_job_t      [NUM_CHANNELS-1:0]       jobs_o,
     input  logic           [             1:0]       set_valid_i,
@@ -51,7 +53,6 @@ module ctr_sched_capture
 );
 
   localparam int unsigned OFFER_DEPTH = 8;
-  localparam int unsigned SLOT_INDEX_W = $clog2(NUM_ACQ_SLOTS);
   localparam int unsigned RATE_LATENCY = 2;
   localparam int unsigned LEAD_W = 16;
 
@@ -71,15 +72,13 @@ module ctr_sched_capture
     STEP_FREE
   } step_e;
 
-  typedef logic [SLOT_INDEX_W-1:0] slot_index_t;
-
   // Control state
   step_e step_q;
   chan_job_t [NUM_CHANNELS-1:0] jobs_q;
   acq_window_t offer_q;
   close_event_t close_q;
   channel_t channel_q;
-  logic reserve_after_free_q;
+  logic retry_after_free_q;
   logic [1:0] rate_wait_q;
   channel_t sweep_q;
 
@@ -91,15 +90,24 @@ module ctr_sched_capture
   logic signed [LEAD_W-1:0] delta_q;
   sample_time_t epoch_q;
   logic signed [31:0] freq_q;
-  logic slot_found_q;
-  slot_index_t slot_q;
+  acq_slot_t slot_q;
 
-  // Acquisition slots
+  // Acquisition slots, each held by one collection
   logic [NUM_ACQ_SLOTS-1:0] slot_busy_q;
   client_t [NUM_ACQ_SLOTS-1:0] slot_client_q;
   sample_time_t [NUM_ACQ_SLOTS-1:0] slot_start_q;
   logic signed [NUM_ACQ_SLOTS-1:0][31:0] slot_freq_q;
   logic signed [NUM_ACQ_SLOTS-1:0][31:0] slot_rate_q;
+
+  // Channels waiting for a collection, and their order
+  logic [NUM_CHANNELS-1:0] wait_q;
+  client_t [NUM_CHANNELS-1:0] wait_client_q;
+  generation_t [NUM_CHANNELS-1:0] wait_generation_q;
+  logic [NUM_CHANNELS-1:0][NUM_CHANNELS-1:0] older_q;
+  logic [NUM_CHANNELS-1:0] waiting;
+  logic blocked;
+  logic wait_start;
+  logic wait_clear;
 
   // Skip counting
   logic [NUM_CLIENTS-1:0][15:0] skips_q;
@@ -115,6 +123,7 @@ module ctr_sched_capture
 
   // Decoded fields
   channel_t offer_channel;
+  client_t offer_client;
   // Each step reads only some fields of the channel's job
   // verilator lint_off UNUSEDSIGNAL
   chan_job_t offer_job;
@@ -123,6 +132,8 @@ module ctr_sched_capture
   decim_t ratio;
   logic [2:0] job_bursts;
   logic sweep_hit;
+  logic close_kept;
+  logic close_last;
   logic [16:0] guard_product;
   logic [13:0] settle;
   // The low word of the rate product is below the frequency LSB and is dropped
@@ -132,8 +143,9 @@ module ctr_sched_capture
   sample_time_t gap;
   logic [NUM_CLIENTS-1:0][3:0] slots_in_use;
   logic free_slot_found;
-  slot_index_t free_slot;
-  slot_index_t close_slot;
+  acq_slot_t free_slot;
+  logic slot_available;
+  acq_slot_t close_slot;
   channel_t close_channel;
 
   // Queue the offers
@@ -156,14 +168,18 @@ module ctr_sched_capture
 
   // Decode the offer and the close
   assign offer_channel = offer_q.window.channel;
+  assign offer_client = offer_q.window.client;
   assign offer_job = jobs_q[offer_channel];
   assign ratio = offer_q.window.cfg.decim;
   assign job_bursts = COMBINE_EN ? chan_cfg_i[offer_channel].bursts : 3'd1;
   assign gap = offer_q.window.start - offer_job.last_start;
   assign settle = 14'({ratio, 4'b0}) + 14'({ratio, 2'b0});
-  assign close_slot = close_q.window.slot[SLOT_INDEX_W-1:0];
+  assign close_slot = acq_slot_t'(close_q.window.slot - slot_t'(FIRST_ACQ_SLOT));
   assign close_channel = close_q.window.channel;
   assign close_job = jobs_q[close_channel];
+  assign close_kept = !close_q.aborted && !close_q.unsettled &&
+      close_job.state == JOB_COLLECTING && close_job.generation == close_q.window.generation;
+  assign close_last = 3'(close_q.window.burst) + 3'd1 == close_job.bursts;
 
   // Find a collection left behind by a generation change
   assign sweep_hit = jobs_q[sweep_q].state == JOB_COLLECTING && !jobs_q[sweep_q].capturing &&
@@ -206,10 +222,27 @@ module ctr_sched_capture
     for (int s = NUM_ACQ_SLOTS - 1; s >= 0; s--) begin
       if (!slot_busy_q[s]) begin
         free_slot_found = 1'b1;
-        free_slot = slot_index_t'(s);
+        free_slot = acq_slot_t'(s);
       end
     end
   end
+
+  // Let the longest waiting channel of the client go first
+  always_comb begin
+    blocked = 1'b0;
+    for (int unsigned n = 0; n < NUM_CHANNELS; n++) begin
+      waiting[n] = wait_q[n] && wait_generation_q[n] == chan_generation_i[n];
+    end
+    for (int unsigned n = 0; n < NUM_CHANNELS; n++) begin
+      if (channel_t'(n) != offer_channel && waiting[n] && wait_client_q[n] == offer_client &&
+          (!waiting[offer_channel] || older_q[n][offer_channel])) begin
+        blocked = 1'b1;
+      end
+    end
+  end
+
+  assign slot_available = free_slot_found && !blocked &&
+      slots_in_use[offer_client] < slot_quota_i[offer_client];
 
   // Step through one offer or close at a time
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -219,7 +252,7 @@ module ctr_sched_capture
       offer_q <= '0;
       close_q <= '0;
       channel_q <= '0;
-      reserve_after_free_q <= 1'b0;
+      retry_after_free_q <= 1'b0;
       rate_wait_q <= '0;
       sweep_q <= '0;
       guard_q <= '0;
@@ -229,7 +262,6 @@ module ctr_sched_capture
       delta_q <= '0;
       epoch_q <= '0;
       freq_q <= '0;
-      slot_found_q <= 1'b0;
       slot_q <= '0;
       slot_busy_q <= '0;
       slot_client_q <= '0;
@@ -246,7 +278,7 @@ module ctr_sched_capture
             step_q  <= STEP_CLOSE;
           end else if (sweep_hit) begin
             channel_q <= sweep_q;
-            reserve_after_free_q <= 1'b0;
+            retry_after_free_q <= 1'b0;
             step_q <= STEP_FREE;
           end else if (offer_valid) begin
             offer_q <= offer_head;
@@ -258,15 +290,18 @@ module ctr_sched_capture
         STEP_WINDOW: begin
           channel_q <= offer_channel;
           guard_q <= COMBINE_EN ? guard_rows(ratio) : 6'd0;
+          slot_q <= free_slot;
           step_q <= STEP_IDLE;
           if (offer_q.window.generation == chan_generation_i[offer_channel]) begin
             if (offer_job.state == JOB_IDLE) begin
-              step_q <= STEP_RESERVE;
+              if (slot_available) begin
+                step_q <= STEP_RESERVE;
+              end
             end else if (offer_job.state == JOB_COLLECTING && !offer_job.capturing) begin
               if (offer_job.generation == offer_q.window.generation) begin
                 step_q <= STEP_PREPARE;
               end else begin
-                reserve_after_free_q <= 1'b1;
+                retry_after_free_q <= 1'b1;
                 step_q <= STEP_FREE;
               end
             end
@@ -277,16 +312,20 @@ module ctr_sched_capture
           step_q <= STEP_RESERVE_WAIT;
         end
 
+        // Give the collection its buffers and its slot for all its windows
         STEP_RESERVE_WAIT: begin
           if (reserve_done_i) begin
             if (reserve_granted_i) begin
               jobs_q[channel_q].state <= JOB_COLLECTING;
               jobs_q[channel_q].generation <= offer_q.window.generation;
-              jobs_q[channel_q].client <= offer_q.window.client;
+              jobs_q[channel_q].client <= offer_client;
+              jobs_q[channel_q].slot <= slot_q;
               jobs_q[channel_q].bursts <= job_bursts;
               jobs_q[channel_q].burst <= '0;
               jobs_q[channel_q].buffer <= reserve_buffers_i;
               jobs_q[channel_q].capturing <= 1'b0;
+              slot_busy_q[slot_q] <= 1'b1;
+              slot_client_q[slot_q] <= offer_client;
               step_q <= STEP_PREPARE;
             end else begin
               step_q <= STEP_IDLE;
@@ -324,25 +363,20 @@ module ctr_sched_capture
           end
         end
 
-        // Round the rate term down and pick the slot
+        // Round the rate term down
         STEP_FREQ: begin
           freq_q <= offer_q.centre_freq + 32'($signed(rate_product[47:32]));
-          slot_found_q <= free_slot_found &&
-              slots_in_use[offer_job.client] < slot_quota_i[offer_job.client];
-          slot_q <= free_slot;
           step_q <= STEP_ISSUE;
         end
 
-        // Retune the slot unless its epoch has passed
+        // Retune the collection's slot unless its epoch has passed
         STEP_ISSUE: begin
-          if (!slot_found_q || time_reached(now_i, epoch_q)) begin
+          if (time_reached(now_i, epoch_q)) begin
             step_q <= STEP_IDLE;
           end else begin
-            slot_busy_q[slot_q] <= 1'b1;
-            slot_client_q[slot_q] <= offer_job.client;
-            slot_start_q[slot_q] <= offer_q.window.start;
-            slot_freq_q[slot_q] <= offer_q.centre_freq;
-            slot_rate_q[slot_q] <= offer_q.centre_rate;
+            slot_start_q[offer_job.slot] <= offer_q.window.start;
+            slot_freq_q[offer_job.slot] <= offer_q.centre_freq;
+            slot_rate_q[offer_job.slot] <= offer_q.centre_rate;
             jobs_q[channel_q].capturing <= 1'b1;
             step_q <= STEP_OPEN;
           end
@@ -354,15 +388,14 @@ module ctr_sched_capture
           end
         end
 
-        // Keep the snapshot and release its slot
+        // Keep the snapshot, and release the slot after the last one
         STEP_CLOSE: begin
-          slot_busy_q[close_slot] <= 1'b0;
           jobs_q[close_channel].capturing <= 1'b0;
-          if (!close_q.aborted && !close_q.unsettled && close_job.state == JOB_COLLECTING &&
-              close_job.generation == close_q.window.generation) begin
+          if (close_kept) begin
             jobs_q[close_channel].last_start <= slot_start_q[close_slot];
-            if (3'(close_q.window.burst) + 3'd1 == close_job.bursts) begin
+            if (close_last) begin
               jobs_q[close_channel].state <= JOB_QUEUED;
+              slot_busy_q[close_slot] <= 1'b0;
             end else begin
               jobs_q[close_channel].burst <= close_q.window.burst + 1'b1;
             end
@@ -373,7 +406,8 @@ module ctr_sched_capture
         STEP_FREE: begin
           if (free_grant_i) begin
             jobs_q[channel_q].state <= JOB_IDLE;
-            step_q <= reserve_after_free_q ? STEP_RESERVE : STEP_IDLE;
+            slot_busy_q[jobs_q[channel_q].slot] <= 1'b0;
+            step_q <= retry_after_free_q ? STEP_WINDOW : STEP_IDLE;
           end
         end
 
@@ -389,20 +423,56 @@ module ctr_sched_capture
     end
   end
 
+  // Order the waiting channels
+  assign wait_start = !waiting[offer_channel] &&
+      ((step_q == STEP_WINDOW && offer_q.window.generation == chan_generation_i[offer_channel] &&
+        offer_job.state == JOB_IDLE && !slot_available) ||
+       (step_q == STEP_RESERVE_WAIT && reserve_done_i && !reserve_granted_i));
+  assign wait_clear = step_q == STEP_RESERVE_WAIT && reserve_done_i && reserve_granted_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+      wait_client_q <= '0;
+      wait_generation_q <= '0;
+      older_q <= '0;
+    end else begin
+      if (wait_start) begin
+        wait_q[offer_channel] <= 1'b1;
+        wait_client_q[offer_channel] <= offer_client;
+        wait_generation_q[offer_channel] <= offer_q.window.generation;
+        for (int unsigned n = 0; n < NUM_CHANNELS; n++) begin
+          older_q[offer_channel][n] <= 1'b0;
+          older_q[n][offer_channel] <= 1'b1;
+        end
+      end
+      if (wait_clear) begin
+        wait_q[channel_q] <= 1'b0;
+      end
+    end
+  end
+
   assign offer_pop = step_q == STEP_IDLE && !snap_close_valid_i && !sweep_hit;
   assign snap_close_ready_o = step_q == STEP_IDLE;
 
   // Ask for all buffers of the job at once
   assign reserve_valid_o = step_q == STEP_RESERVE;
-  assign reserve_client_o = offer_q.window.client;
+  assign reserve_client_o = offer_client;
   assign reserve_count_o = job_bursts;
 
+  always_comb begin
+    quota_hold_o = '0;
+    if (step_q == STEP_RESERVE || (step_q == STEP_RESERVE_WAIT && !reserve_done_i)) begin
+      quota_hold_o[offer_client] = job_bursts;
+    end
+  end
+
   // Drive the NCO update and the snapshot window
-  assign update_valid_o = step_q == STEP_ISSUE && slot_found_q && !time_reached(now_i, epoch_q);
+  assign update_valid_o = step_q == STEP_ISSUE && !time_reached(now_i, epoch_q);
 
   always_comb begin
     update_o = '0;
-    update_o.slot = slot_t'(FIRST_ACQ_SLOT) + slot_t'(slot_q);
+    update_o.slot = slot_t'(FIRST_ACQ_SLOT) + slot_t'(offer_job.slot);
     update_o.epoch = epoch_q;
     update_o.freq = freq_q;
     update_o.rate = offer_q.centre_rate;
@@ -413,7 +483,7 @@ module ctr_sched_capture
 
   always_comb begin
     open_o = '0;
-    open_o.slot = slot_t'(FIRST_ACQ_SLOT) + slot_t'(slot_q);
+    open_o.slot = slot_t'(FIRST_ACQ_SLOT) + slot_t'(offer_job.slot);
     open_o.channel = channel_q;
     open_o.client = offer_job.client;
     open_o.generation = offer_job.generation;
@@ -427,14 +497,13 @@ module ctr_sched_capture
     open_o.cfg.offsets = 7'(MAX_OFFSETS);
   end
 
-  // Keep first sample times and the last snapshot
-  assign first_write_o = step_q == STEP_CLOSE && !close_q.aborted && !close_q.unsettled &&
-      close_job.state == JOB_COLLECTING && close_job.generation == close_q.window.generation;
-  assign first_addr_o = {close_channel, close_q.window.burst};
-  assign first_data_o = close_q.first_time;
+  // Keep first sample times and the last snapshot in the channel's store
+  assign first_write_o = step_q == STEP_CLOSE && close_kept;
+  assign first_addr_o  = {chan_store_i[close_channel], close_q.window.burst};
+  assign first_data_o  = close_q.first_time;
 
-  assign last_write_o = first_write_o && 3'(close_q.window.burst) + 3'd1 == close_job.bursts;
-  assign last_addr_o = close_channel;
+  assign last_write_o  = first_write_o && close_last;
+  assign last_addr_o   = chan_store_i[close_channel];
 
   always_comb begin
     last_data_o.close = close_q;
@@ -455,14 +524,15 @@ module ctr_sched_capture
   assign skip = (step_q == STEP_ISSUE && !update_valid_o) ||
       (step_q == STEP_RESERVE_WAIT && reserve_done_i && !reserve_granted_i) ||
       (step_q == STEP_WINDOW && offer_q.window.generation == chan_generation_i[offer_channel] &&
-       offer_job.state == JOB_COLLECTING && offer_job.capturing);
+       ((offer_job.state == JOB_COLLECTING && offer_job.capturing) ||
+        (offer_job.state == JOB_IDLE && !slot_available)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       skips_q <= '0;
     end else begin
       for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
-        skips_q[c] <= skips_q[c] + 16'(skip && offer_q.window.client == client_t'(c)) +
+        skips_q[c] <= skips_q[c] + 16'(skip && offer_client == client_t'(c)) +
             16'(overflow && acq_window_i.window.client == client_t'(c));
       end
     end
@@ -471,20 +541,24 @@ module ctr_sched_capture
   assign skips_o = skips_q;
   assign jobs_o  = jobs_q;
 
-  // Check jobs and slots
+  // Check jobs, slots and the waiting order
   // verilator lint_off SYNCASYNCNET
-  `CTR_ASSERT(ReserveForIdleChannel, reserve_valid_o |-> jobs_q[channel_q].state == JOB_IDLE)
-  `CTR_ASSERT(QueueFromCollecting, queue_push_o |-> close_job.state == JOB_COLLECTING)
-  `CTR_ASSERT(CaptureOnFreeSlot, update_valid_o |-> !slot_busy_q[slot_q])
-  `CTR_ASSERT(SlotQuotaKept,
-              update_valid_o |-> slots_in_use[offer_job.client] < slot_quota_i[offer_job.client])
-  `CTR_ASSERT(CloseOnBusySlot, step_q == STEP_CLOSE |-> slot_busy_q[close_slot])
+  `CTR_ASSERT(ReserveForIdleChannel, !reserve_valid_o || jobs_q[channel_q].state == JOB_IDLE)
+  `CTR_ASSERT(ReserveOnFreeSlot, !reserve_valid_o || !slot_busy_q[slot_q])
+  `CTR_ASSERT(QueueFromCollecting, !queue_push_o || close_job.state == JOB_COLLECTING)
+  `CTR_ASSERT(CaptureOnHeldSlot, !update_valid_o || slot_busy_q[offer_job.slot])
+  `CTR_ASSERT(
+      SlotQuotaKept,
+      !(step_q == STEP_RESERVE_WAIT && reserve_done_i && reserve_granted_i) || slots_in_use[offer_client] < slot_quota_i[offer_client])
+  `CTR_ASSERT(CloseOnBusySlot, step_q != STEP_CLOSE || slot_busy_q[close_slot])
   `CTR_ASSERT(CloseOfAcqSlot,
-              snap_close_valid_i |-> snap_close_i.window.slot >= slot_t'(FIRST_ACQ_SLOT))
-  `CTR_ASSERT(OneCapturePerJob, update_valid_o |-> !jobs_q[channel_q].capturing)
+              !snap_close_valid_i || snap_close_i.window.slot >= slot_t'(FIRST_ACQ_SLOT))
+  `CTR_ASSERT(OneCapturePerJob, !update_valid_o || !jobs_q[channel_q].capturing)
   `CTR_ASSERT(SetOnlyBusyJobs,
-              set_valid_i[0] |-> jobs_q[set_channel_i[0]].state inside {JOB_QUEUED, JOB_RUNNING})
+              !set_valid_i[0] || jobs_q[set_channel_i[0]].state inside {JOB_QUEUED, JOB_RUNNING})
+  `CTR_ASSERT(GrantOnlyOldestWaiter, !wait_clear || !blocked)
   `CTR_COVER(OfferQueueOverflow, overflow)
+  `CTR_COVER(WaiterBlocksOffer, step_q == STEP_WINDOW && blocked && free_slot_found)
   `CTR_ASSERT(OfferCountBound, 32'(offer_count) <= OFFER_DEPTH)
   `CTR_ASSERT_HANDSHAKE(OpenStable, open_valid_o, open_ready_i, open_o)
   `CTR_ASSERT_HANDSHAKE(FreeStable, free_valid_o, free_grant_i, free_o)

@@ -1,4 +1,4 @@
-// Scheduler job queues and dispatch
+// Scheduler job queues and weighted dispatch
 
 `include "ctr_assert.svh"
 
@@ -7,35 +7,51 @@ module ctr_sched_dispatch
   import ctr_sched_pkg::*;
 #(
     parameter bit COMBINE_EN = 1'b1,
-    localparam int unsigned FIRST_ADDR_W = $clog2(NUM_CHANNELS * MAX_BURSTS)
+    localparam int unsigned FIRST_ADDR_W = $clog2(NUM_STORES * MAX_BURSTS)
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  chan_cfg_t      [NUM_CHANNELS-1:0] chan_cfg_i,
-    input  generation_t    [NUM_CHANNELS-1:0] chan_generation_i,
-    input  chan_job_t      [NUM_CHANNELS-1:0] jobs_i,
-    input  logic                              queue_push_i,
-    input  channel_t                          queue_channel_i,
-    input  client_t                           queue_client_i,
-    output logic                              first_read_o,
-    output logic           [FIRST_ADDR_W-1:0] first_addr_o,
-    input  sample_time_t                      first_data_i,
-    output logic                              last_read_o,
-    output channel_t                          last_addr_o,
-    input  logic                              last_grant_i,
-    input  last_snapshot_t                    last_data_i,
-    output logic                              job_valid_o,
-    input  logic                              job_ready_i,
-    output acq_job_t                          job_o,
-    output logic                              set_valid_o,
-    output channel_t                          set_channel_o,
-    output job_state_e                        set_state_o,
-    output logic                              free_valid_o,
-    output free_request_t                     free_o,
-    input  logic                              free_grant_i
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
+    input  chan_cfg_t      [NUM_CHANNELS-1:0]                 chan_cfg_i,
+    input  client_t        [NUM_CHANNELS-1:0]                 chan_owner_i,
+    input  generation_t    [NUM_CHANNELS-1:0]                 chan_generation_i,
+    input  logic           [ NUM_CLIENTS-1:0][           3:0] client_weight_i,
+    input  chan_job_t      [NUM_CHANNELS-1:0]                 jobs_i,
+    input  store_t         [NUM_CHANNELS-1:0]                 chan_store_i,
+    input  store_t         [    NUM_SETS-1:0]                 set_store_i,
+    input  set_status_t    [    NUM_SETS-1:0]                 set_status_i,
+    input  buffer_t        [    NUM_SETS-1:0][MAX_BURSTS-1:0] set_buffers_i,
+    input  logic                                              queue_push_i,
+    input  channel_t                                          queue_channel_i,
+    input  client_t                                           queue_client_i,
+    input  logic           [ NUM_CLIENTS-1:0]                 search_push_i,
+    input  search_t                                           search_i,
+    output logic                                              first_read_o,
+    output logic           [FIRST_ADDR_W-1:0]                 first_addr_o,
+    input  sample_time_t                                      first_data_i,
+    output logic                                              last_read_o,
+    output store_t                                            last_addr_o,
+    input  logic                                              last_grant_i,
+    input  last_snapshot_t                                    last_data_i,
+    output logic                                              job_valid_o,
+    input  logic                                              job_ready_i,
+    output acq_job_t                                          job_o,
+    output flight_t                                           flight_o,
+    input  logic                                              charge_valid_i,
+    input  client_t                                           charge_client_i,
+    input  deficit_t                                          charge_i,
+    output deficit_t       [ NUM_CLIENTS-1:0]                 deficit_o,
+    output logic                                              set_valid_o,
+    output channel_t                                          set_channel_o,
+    output job_state_e                                        set_state_o,
+    output logic                                              search_done_o,
+    output set_index_t                                        search_done_set_o,
+    output logic                                              free_valid_o,
+    output free_request_t                                     free_o,
+    input  logic                                              free_grant_i
 );
 
   localparam int unsigned QUEUE_COUNT_W = $clog2(NUM_CHANNELS + 1);
+  localparam int unsigned SEARCH_COUNT_W = $clog2(SEARCH_DEPTH + 1);
   localparam int unsigned BURST_W = $clog2(MAX_BURSTS);
 
   typedef enum logic [2:0] {
@@ -45,72 +61,189 @@ module ctr_sched_dispatch
     STEP_LAST,
     STEP_LAST_DATA,
     STEP_OFFER,
-    STEP_FREE
+    STEP_FREE,
+    STEP_DROP
   } step_e;
 
   step_e step_q;
   client_t last_client_q;
+  client_t client_q;
+  logic search_q;
+  // The search's channel is kept in channel_q
+  // verilator lint_off UNUSEDSIGNAL
+  search_t search_entry_q;
+  // verilator lint_on UNUSEDSIGNAL
   channel_t channel_q;
+  store_t store_q;
   logic [BURST_W:0] read_count_q;
   sample_time_t [MAX_BURSTS-1:0] first_q;
   acq_job_t job_q;
 
-  logic [NUM_CLIENTS-1:0] queue_push;
-  logic [NUM_CLIENTS-1:0] queue_ready;
-  logic [NUM_CLIENTS-1:0] queue_valid;
-  logic [NUM_CLIENTS-1:0] queue_pop;
-  channel_t [NUM_CLIENTS-1:0] queue_head;
-  logic [NUM_CLIENTS-1:0][QUEUE_COUNT_W-1:0] queue_count;
+  // Deficits and the pending charge correction
+  deficit_t [NUM_CLIENTS-1:0] deficit_q;
+  logic correction_valid_q;
+  client_t correction_client_q;
+  deficit_t correction_q;
 
-  client_t pick;
+  // Capture and search queues
+  logic [NUM_CLIENTS-1:0] capture_push;
+  logic [NUM_CLIENTS-1:0] capture_ready;
+  logic [NUM_CLIENTS-1:0] capture_valid;
+  logic [NUM_CLIENTS-1:0] capture_pop;
+  channel_t [NUM_CLIENTS-1:0] capture_head;
+  logic [NUM_CLIENTS-1:0][QUEUE_COUNT_W-1:0] capture_count;
+  logic [NUM_CLIENTS-1:0] search_ready;
+  logic [NUM_CLIENTS-1:0] search_valid;
+  logic [NUM_CLIENTS-1:0] search_pop;
+  search_t [NUM_CLIENTS-1:0] search_head;
+  // Search occupancy is bounded by the per-client count of the set table
+  // verilator lint_off UNUSEDSIGNAL
+  logic [NUM_CLIENTS-1:0][SEARCH_COUNT_W-1:0] search_count;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Choice
+  logic [NUM_CLIENTS-1:0] backlogged;
+  logic [NUM_CLIENTS-1:0] stale;
+  logic [NUM_CLIENTS-1:0] eligible;
+  logic discard;
+  logic serve;
   logic start;
+  logic replenish;
+  client_t pick;
+  client_t stale_pick;
+  client_t serve_pick;
+  logic handed;
+  logic correction_apply;
+  set_index_t set_index;
   // Dispatch reads the generation, client and buffers of the job only
   // verilator lint_off UNUSEDSIGNAL
   chan_job_t job;
+  set_status_t set;
   // verilator lint_on UNUSEDSIGNAL
+  logic current;
 
-  // Queue finished collections per client
+  // Queue finished collections and searches per client
   for (genvar c = 0; c < NUM_CLIENTS; c++) begin : g_queue
-    assign queue_push[c] = queue_push_i && queue_client_i == client_t'(c);
-    assign queue_pop[c]  = start && pick == client_t'(c);
+    assign capture_push[c] = queue_push_i && queue_client_i == client_t'(c);
+    assign capture_pop[c]  = start && pick == client_t'(c) && capture_valid[c];
+    assign search_pop[c]   = start && pick == client_t'(c) && !capture_valid[c];
 
     ctr_fifo #(
         .WIDTH($bits(channel_t)),
         .DEPTH(NUM_CHANNELS)
-    ) u_queue (
+    ) u_captures (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .push_valid_i(queue_push[c]),
-        .push_ready_o(queue_ready[c]),
+        .push_valid_i(capture_push[c]),
+        .push_ready_o(capture_ready[c]),
         .push_data_i (queue_channel_i),
-        .pop_valid_o (queue_valid[c]),
-        .pop_ready_i (queue_pop[c]),
-        .pop_data_o  (queue_head[c]),
-        .count_o     (queue_count[c])
+        .pop_valid_o (capture_valid[c]),
+        .pop_ready_i (capture_pop[c]),
+        .pop_data_o  (capture_head[c]),
+        .count_o     (capture_count[c])
     );
+
+    ctr_fifo #(
+        .WIDTH($bits(search_t)),
+        .DEPTH(SEARCH_DEPTH)
+    ) u_searches (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_valid_i(search_push_i[c]),
+        .push_ready_o(search_ready[c]),
+        .push_data_i (search_i),
+        .pop_valid_o (search_valid[c]),
+        .pop_ready_i (search_pop[c]),
+        .pop_data_o  (search_head[c]),
+        .count_o     (search_count[c])
+    );
+
+    // Find heads whose channel moved on, captures ahead of searches
+    assign backlogged[c] = capture_valid[c] || search_valid[c];
+    assign stale[c] = capture_valid[c] ?
+        (jobs_i[capture_head[c]].generation != chan_generation_i[capture_head[c]] ||
+         chan_owner_i[capture_head[c]] != client_t'(c)) :
+        (search_valid[c] &&
+         (search_head[c].generation != chan_generation_i[search_head[c].channel] ||
+          chan_owner_i[search_head[c].channel] != client_t'(c)));
+    assign eligible[c] = backlogged[c] && !stale[c] && deficit_q[c] > 0;
   end
 
-  // Serve the client after the one served last
-  // The deficit counters of the weighted scheme replace this choice only, so
-  // the rest of the dispatch stays as it is.
+  // Discard stale heads first, then serve the next client with credit
   always_comb begin
-    pick = last_client_q;
+    stale_pick = '0;
+    for (int c = NUM_CLIENTS - 1; c >= 0; c--) begin
+      if (stale[c]) begin
+        stale_pick = client_t'(c);
+      end
+    end
+    serve_pick = last_client_q;
     for (int unsigned step = NUM_CLIENTS; step >= 1; step--) begin
-      if (queue_valid[client_t'(last_client_q+client_t'(step))]) begin
-        pick = client_t'(last_client_q + client_t'(step));
+      if (eligible[client_t'(last_client_q+client_t'(step))]) begin
+        serve_pick = client_t'(last_client_q + client_t'(step));
       end
     end
   end
 
-  assign start = step_q == STEP_IDLE && job_ready_i && (|queue_valid);
-  assign job   = jobs_i[channel_q];
+  assign discard = |stale;
+  assign serve = job_ready_i && (|eligible) && !correction_valid_q;
+  assign start = step_q == STEP_IDLE && (discard || serve);
+  assign pick = discard ? stale_pick : serve_pick;
+  assign replenish = step_q == STEP_IDLE && !correction_valid_q && !discard && (|backlogged) &&
+      !(|eligible);
+  assign handed = step_q == STEP_OFFER && job_ready_i;
+  assign correction_apply = correction_valid_q && !(handed && client_q == correction_client_q);
+
+  // Charge each job its estimate at hand-over and correct it by the
+  // reported cycles when the result returns
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      deficit_q <= '0;
+      correction_valid_q <= 1'b0;
+      correction_client_q <= '0;
+      correction_q <= '0;
+    end else begin
+      if (charge_valid_i) begin
+        correction_valid_q  <= 1'b1;
+        correction_client_q <= charge_client_i;
+        correction_q        <= charge_i;
+      end else if (correction_apply) begin
+        correction_valid_q <= 1'b0;
+      end
+
+      for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
+        if (correction_apply && correction_client_q == client_t'(c)) begin
+          deficit_q[c] <= deficit_q[c] + correction_q;
+        end else if (handed && client_q == client_t'(c)) begin
+          deficit_q[c] <= deficit_q[c] - deficit_t'(job_estimate(job_q.guard_rows));
+        end else if (replenish && backlogged[c]) begin
+          deficit_q[c] <= deficit_q[c] + deficit_t'({client_weight_i[c], QUANTUM_LOG2'(0)});
+        end else if (step_q == STEP_IDLE && !backlogged[c] && deficit_q[c] > 0) begin
+          deficit_q[c] <= '0;
+        end
+      end
+    end
+  end
+
+  assign set_index = {client_q, search_entry_q.set};
+  assign set = set_status_i[set_index];
+  assign job = jobs_i[channel_q];
+  assign current = search_q ?
+      (search_entry_q.generation == chan_generation_i[channel_q] &&
+       chan_owner_i[channel_q] == client_q && set.state == SET_HELD &&
+       chan_cfg_i[channel_q].corr.decim == set.decim) :
+      (job.generation == chan_generation_i[channel_q] && chan_owner_i[channel_q] == client_q);
 
   // Build the job from the kept snapshots
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       step_q <= STEP_IDLE;
       last_client_q <= client_t'(NUM_CLIENTS - 1);
+      client_q <= '0;
+      search_q <= 1'b0;
+      search_entry_q <= '0;
       channel_q <= '0;
+      store_q <= '0;
       read_count_q <= '0;
       first_q <= '0;
       job_q <= '0;
@@ -118,8 +251,13 @@ module ctr_sched_dispatch
       unique case (step_q)
         STEP_IDLE: begin
           if (start) begin
-            last_client_q <= pick;
-            channel_q <= queue_head[pick];
+            if (!discard) begin
+              last_client_q <= pick;
+            end
+            client_q <= pick;
+            search_q <= !capture_valid[pick];
+            search_entry_q <= search_head[pick];
+            channel_q <= capture_valid[pick] ? capture_head[pick] : search_head[pick].channel;
             step_q <= STEP_CHECK;
           end
         end
@@ -127,14 +265,19 @@ module ctr_sched_dispatch
         // Drop a job whose channel moved on
         STEP_CHECK: begin
           read_count_q <= '0;
-          step_q <= (job.generation == chan_generation_i[channel_q]) ? STEP_FIRST : STEP_FREE;
+          store_q <= search_q ? set_store_i[set_index] : chan_store_i[channel_q];
+          if (current) begin
+            step_q <= STEP_FIRST;
+          end else begin
+            step_q <= search_q ? STEP_DROP : STEP_FREE;
+          end
         end
 
         // Read one first sample time a cycle, the data a cycle later
         STEP_FIRST: begin
           read_count_q <= read_count_q + 1'b1;
           if (read_count_q != '0) begin
-            first_q[read_count_q-1] <= (read_count_q <= (BURST_W + 1)'(job.bursts)) ?
+            first_q[read_count_q-1] <= (read_count_q <= (BURST_W + 1)'(job_o.bursts)) ?
                 first_data_i : '0;
           end
           if (read_count_q == (BURST_W + 1)'(MAX_BURSTS)) begin
@@ -148,15 +291,8 @@ module ctr_sched_dispatch
           end
         end
 
+        // Take preamble, rate centre and search settings from the search
         STEP_LAST_DATA: begin
-          job_q <= '0;
-          job_q.channel <= channel_q;
-          job_q.client <= job.client;
-          job_q.generation <= job.generation;
-          job_q.bursts <= job.bursts;
-          for (int unsigned k = 0; k < MAX_BURSTS; k++) begin
-            job_q.buffer[k] <= (3'(k) < job.bursts) ? job.buffer[k] : '0;
-          end
           job_q.first_time <= first_q;
           job_q.last_nco <= last_data_i.close.nco;
           job_q.last_close <= last_data_i.close.close_time;
@@ -167,6 +303,11 @@ module ctr_sched_dispatch
           job_q.hypotheses <= chan_cfg_i[channel_q].hypotheses;
           job_q.cfar <= chan_cfg_i[channel_q].cfar;
           job_q.verify_count <= chan_cfg_i[channel_q].verify_count;
+          if (search_q) begin
+            job_q.cfg.preamble <= chan_cfg_i[channel_q].corr.preamble;
+            job_q.cfg.preamble_len <= chan_cfg_i[channel_q].corr.preamble_len;
+            job_q.centre_rate <= search_entry_q.rate;
+          end
           step_q <= STEP_OFFER;
         end
 
@@ -182,37 +323,67 @@ module ctr_sched_dispatch
           end
         end
 
+        STEP_DROP: begin
+          step_q <= STEP_IDLE;
+        end
+
         default: step_q <= STEP_IDLE;
       endcase
+
+      // Fix the job's identity and buffers once it is current
+      if (step_q == STEP_CHECK) begin
+        job_q <= '0;
+        job_q.channel <= channel_q;
+        job_q.client <= client_q;
+        job_q.generation <= search_q ? search_entry_q.generation : job.generation;
+        job_q.bursts <= search_q ? set.bursts : job.bursts;
+        for (int unsigned k = 0; k < MAX_BURSTS; k++) begin
+          if (search_q) begin
+            job_q.buffer[k] <= (3'(k) < set.bursts) ? set_buffers_i[set_index][k] : '0;
+          end else begin
+            job_q.buffer[k] <= (3'(k) < job.bursts) ? job.buffer[k] : '0;
+          end
+        end
+      end
     end
   end
 
   assign first_read_o = step_q == STEP_FIRST && read_count_q < (BURST_W + 1)'(MAX_BURSTS);
-  assign first_addr_o = {channel_q, BURST_W'(read_count_q)};
+  assign first_addr_o = {store_q, BURST_W'(read_count_q)};
 
   assign last_read_o = step_q == STEP_LAST;
-  assign last_addr_o = channel_q;
+  assign last_addr_o = store_q;
 
   assign job_valid_o = step_q == STEP_OFFER;
   assign job_o = job_q;
+  assign flight_o.search = search_q;
+  assign flight_o.set = set_index;
+  assign flight_o.store = store_q;
+  assign deficit_o = deficit_q;
 
-  // Mark the job running, or idle once a stale one is freed
-  assign set_valid_o = (step_q == STEP_OFFER && job_ready_i) ||
-      (step_q == STEP_FREE && free_grant_i);
+  // Mark a capture job running, or idle once a stale one is freed
+  assign set_valid_o = !search_q && ((step_q == STEP_OFFER && job_ready_i) ||
+                                     (step_q == STEP_FREE && free_grant_i));
   assign set_channel_o = channel_q;
   assign set_state_o = (step_q == STEP_OFFER) ? JOB_RUNNING : JOB_IDLE;
+
+  assign search_done_o = step_q == STEP_DROP;
+  assign search_done_set_o = set_index;
 
   assign free_valid_o = step_q == STEP_FREE;
   assign free_o.buffer = job.buffer;
   assign free_o.count = job.bursts;
 
-  // Check the queues and the job
+  // Check the queues, the job and the deficits
   // verilator lint_off SYNCASYNCNET
-  `CTR_ASSERT(QueueNeverFull, queue_push_i |-> queue_ready[queue_client_i])
-  `CTR_ASSERT(DispatchQueuedJob, step_q == STEP_CHECK |-> job.state == JOB_QUEUED)
+  `CTR_ASSERT(CaptureQueueNeverFull, !queue_push_i || capture_ready[queue_client_i])
+  `CTR_ASSERT(SearchQueueNeverFull, (search_push_i & ~search_ready) == '0)
+  `CTR_ASSERT(DispatchQueuedJob, step_q != STEP_CHECK || search_q || job.state == JOB_QUEUED)
   `CTR_ASSERT(
       QueuesHoldEveryChannelOnce,
-      32'(queue_count[0]) + 32'(queue_count[1]) + 32'(queue_count[2]) + 32'(queue_count[3]) <= NUM_CHANNELS)
+      32'(capture_count[0]) + 32'(capture_count[1]) + 32'(capture_count[2]) + 32'(capture_count[3]) <= NUM_CHANNELS)
+  `CTR_ASSERT(ServeOnlyWithCredit, !(start && !discard) || deficit_q[pick] > 0)
+  `CTR_ASSERT(OneCorrectionAtATime, !(charge_valid_i && correction_valid_q && !correction_apply))
   `CTR_ASSERT_HANDSHAKE(JobStable, job_valid_o, job_ready_i, job_o)
   `CTR_ASSERT_HANDSHAKE(FreeStable, free_valid_o, free_grant_i, free_o)
   // verilator lint_on SYNCASYNCNET

@@ -4,6 +4,26 @@ package ctr_sched_pkg;
 
   import ctr_pkg::*;
 
+  // Retained snapshot sets
+  localparam int unsigned SETS_PER_CLIENT = 4;
+  localparam int unsigned NUM_SETS = NUM_CLIENTS * SETS_PER_CLIENT;
+  localparam int unsigned SEARCH_DEPTH = 8;
+
+  // Snapshot stores, one per channel and one per set
+  localparam int unsigned NUM_STORES = NUM_CHANNELS + NUM_SETS;
+  localparam int unsigned STORE_W = $clog2(NUM_STORES);
+
+  // Deficit round robin
+  localparam int unsigned QUANTUM_LOG2 = 11;
+  localparam int unsigned DEFICIT_W = 22;
+
+  typedef logic [$clog2(NUM_ACQ_SLOTS)-1:0] acq_slot_t;
+  typedef logic [$clog2(SETS_PER_CLIENT)-1:0] set_id_t;
+  typedef logic [$clog2(NUM_SETS)-1:0] set_index_t;
+  typedef logic [STORE_W-1:0] store_t;
+  typedef logic [$clog2(SEARCH_DEPTH+1)-1:0] search_count_t;
+  typedef logic signed [DEFICIT_W-1:0] deficit_t;
+
   // Job state of a channel
   typedef enum logic [2:0] {
     JOB_IDLE       = 3'd0,
@@ -18,6 +38,7 @@ package ctr_sched_pkg;
     job_state_e               state;
     generation_t              generation;
     client_t                  client;
+    acq_slot_t                slot;
     logic [2:0]               bursts;
     logic [1:0]               burst;
     buffer_t [MAX_BURSTS-1:0] buffer;
@@ -38,6 +59,54 @@ package ctr_sched_pkg;
     logic [2:0]               count;
   } free_request_t;
 
+  // State of a retained set
+  typedef enum logic [1:0] {
+    SET_FREE      = 2'd0,
+    SET_ARMED     = 2'd1,
+    SET_HELD      = 2'd2,
+    SET_RELEASING = 2'd3
+  } set_state_e;
+
+  // Set command from a client page
+  typedef enum logic [1:0] {
+    SET_OP_NONE    = 2'd0,
+    SET_OP_RETAIN  = 2'd1,
+    SET_OP_SEARCH  = 2'd2,
+    SET_OP_RELEASE = 2'd3
+  } set_op_e;
+
+  typedef struct packed {
+    set_op_e            op;
+    client_t            client;
+    set_id_t            set;
+    channel_t           channel;
+    logic signed [31:0] rate;
+  } set_cmd_t;
+
+  // Set state for the register checks
+  typedef struct packed {
+    set_state_e    state;
+    channel_t      channel;
+    logic [2:0]    bursts;
+    decim_t        decim;
+    search_count_t searches;
+  } set_status_t;
+
+  // Queued search over a retained set
+  typedef struct packed {
+    set_id_t            set;
+    channel_t           channel;
+    generation_t        generation;
+    logic signed [31:0] rate;
+  } search_t;
+
+  // Job inside the engine, in dispatch order
+  typedef struct packed {
+    logic       search;
+    set_index_t set;
+    store_t     store;
+  } flight_t;
+
   // Rate step of one hypothesis, 50 Hz/s in rate-word LSBs
   localparam int unsigned RATE_STEP = 1_166_016;
 
@@ -46,5 +115,12 @@ package ctr_sched_pkg;
 
   // Snapshot length beyond the guard rows
   localparam int unsigned SNAPSHOT_BASE_LEN = MAX_OFFSETS + PREAMBLE_SPAN - 1;
+
+  // Engine cycles expected for a job, corrected by the reported cycles
+  function automatic logic [19:0] job_estimate(input logic [5:0] guard);
+    logic [8:0] rows;
+    rows = 9'(MAP_ROWS) + {2'b0, guard, 1'b0};
+    return {3'b0, rows, 8'b0};
+  endfunction
 
 endpackage

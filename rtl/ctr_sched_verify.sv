@@ -10,14 +10,18 @@ module ctr_sched_verify
     input  logic                              rst_ni,
     input  sample_time_t                      now_i,
     input  chan_cfg_t      [NUM_CHANNELS-1:0] chan_cfg_i,
+    input  client_t        [NUM_CHANNELS-1:0] chan_owner_i,
     input  generation_t    [NUM_CHANNELS-1:0] chan_generation_i,
+    input  logic                              flight_push_i,
+    input  flight_t                           flight_i,
     input  logic                              eng_result_valid_i,
     output logic                              eng_result_ready_o,
     input  acq_result_t                       eng_result_i,
     output logic                              last_read_o,
-    output channel_t                          last_addr_o,
+    output store_t                            last_addr_o,
     input  logic                              last_grant_i,
     input  last_snapshot_t                    last_data_i,
+    input  logic                              trk_wait_i,
     output logic                              ver_job_valid_o,
     input  logic                              ver_job_ready_i,
     output corr_job_t                         ver_job_o,
@@ -31,6 +35,17 @@ module ctr_sched_verify
     input  handoff_ack_t                      handoff_ack_i,
     output logic                              acq_report_valid_o,
     output acq_report_t                       acq_report_o,
+    output logic                              acq_report_search_o,
+    output set_id_t                           acq_report_set_o,
+    output client_t                           retain_client_o,
+    output channel_t                          retain_channel_o,
+    input  logic                              retain_hit_i,
+    output logic                              retain_valid_o,
+    output buffer_t        [  MAX_BURSTS-1:0] retain_buffers_o,
+    output logic           [             2:0] retain_bursts_o,
+    output decim_t                            retain_decim_o,
+    output logic                              search_done_o,
+    output set_index_t                        search_done_set_o,
     output logic                              set_valid_o,
     output channel_t                          set_channel_o,
     output job_state_e                        set_state_o,
@@ -42,6 +57,7 @@ module ctr_sched_verify
   localparam int unsigned STEP_W = 22;
   localparam int unsigned HYPOTHESIS_W = 6;
   localparam int unsigned RATE_LATENCY = 2;
+  localparam int unsigned FLIGHT_DEPTH = 4;
   localparam logic [HYPOTHESIS_W-1:0] CENTRE_HYPOTHESIS = HYPOTHESIS_W'(8);
 
   typedef enum logic [3:0] {
@@ -49,6 +65,7 @@ module ctr_sched_verify
     STEP_LAST,
     STEP_LAST_DATA,
     STEP_CHECK,
+    STEP_HOLD,
     STEP_JOB,
     STEP_WAIT,
     STEP_RATE,
@@ -56,6 +73,7 @@ module ctr_sched_verify
     STEP_HANDOFF,
     STEP_ACK,
     STEP_REPORT,
+    STEP_END,
     STEP_FREE
   } step_e;
 
@@ -75,18 +93,40 @@ module ctr_sched_verify
   acq_result_t result;
   last_snapshot_t snapshot;
   corr_result_t verified;
+  logic [$clog2(FLIGHT_DEPTH+1)-1:0] flight_count;
   // verilator lint_on UNUSEDSIGNAL
+  logic flight_valid;
+  logic flight_ready;
+  flight_t flight;
+  logic take;
   channel_t channel;
   logic current;
   logic passed;
   logic signed [HYPOTHESIS_W-1:0] hypothesis_offset;
   logic signed [HYPOTHESIS_W+STEP_W-1:0] rate_offset;
 
+  // Remember the store and kind of each job in the engine
+  ctr_fifo #(
+      .WIDTH($bits(flight_t)),
+      .DEPTH(FLIGHT_DEPTH)
+  ) u_flight (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(flight_push_i),
+      .push_ready_o(flight_ready),
+      .push_data_i (flight_i),
+      .pop_valid_o (flight_valid),
+      .pop_ready_i (take),
+      .pop_data_o  (flight),
+      .count_o     (flight_count)
+  );
+
   assign result = eng_result_i;
   assign snapshot = last_data_i;
   assign job = result.job;
   assign channel = job.channel;
-  assign current = job.generation == chan_generation_i[channel];
+  assign current = job.generation == chan_generation_i[channel] &&
+      chan_owner_i[channel] == job.client;
   assign passed = ver_result_i.status == CORR_OK &&
       ver_result_i.cn0 >= chan_cfg_i[channel].lock_threshold;
 
@@ -124,7 +164,7 @@ module ctr_sched_verify
     end else begin
       unique case (step_q)
         STEP_IDLE: begin
-          if (eng_result_valid_i) begin
+          if (eng_result_valid_i && flight_valid) begin
             peak_q <= '0;
             peak_total_q <= (4'(job.verify_count) <= result.count) ?
                 job.verify_count : 3'(result.count);
@@ -141,15 +181,24 @@ module ctr_sched_verify
           end
         end
 
+        // Verify with the preamble the job searched for
         STEP_LAST_DATA: begin
           close_q <= snapshot.close;
-          step_q  <= STEP_CHECK;
+          close_q.window.cfg <= job.cfg;
+          step_q <= STEP_CHECK;
         end
 
         STEP_CHECK: begin
           if (!current || peak_q == peak_total_q) begin
             step_q <= STEP_REPORT;
           end else begin
+            step_q <= STEP_HOLD;
+          end
+        end
+
+        // Offer a verification only while no tracking window waits
+        STEP_HOLD: begin
+          if (!trk_wait_i) begin
             step_q <= STEP_JOB;
           end
         end
@@ -208,7 +257,12 @@ module ctr_sched_verify
         end
 
         STEP_REPORT: begin
-          step_q <= STEP_FREE;
+          step_q <= STEP_END;
+        end
+
+        // Keep the buffers in an armed set, or free them
+        STEP_END: begin
+          step_q <= (flight.search || retain_hit_i) ? STEP_IDLE : STEP_FREE;
         end
 
         STEP_FREE: begin
@@ -223,7 +277,7 @@ module ctr_sched_verify
   end
 
   assign last_read_o = step_q == STEP_LAST;
-  assign last_addr_o = channel;
+  assign last_addr_o = flight.store;
 
   // Verify on the last snapshot of the job
   assign ver_job_valid_o = step_q == STEP_JOB;
@@ -243,6 +297,8 @@ module ctr_sched_verify
 
   // Report the outcome to the client
   assign acq_report_valid_o = step_q == STEP_REPORT;
+  assign acq_report_search_o = flight.search;
+  assign acq_report_set_o = set_id_t'(flight.set);
 
   always_comb begin
     acq_report_o = '0;
@@ -256,21 +312,36 @@ module ctr_sched_verify
     acq_report_o.peaks = result.peaks;
   end
 
-  // Release the buffers and take the result
+  // Retain or release the buffers and take the result
+  assign retain_client_o = job.client;
+  assign retain_channel_o = channel;
+  assign retain_valid_o = step_q == STEP_END && !flight.search && retain_hit_i;
+  assign retain_buffers_o = job.buffer;
+  assign retain_bursts_o = job.bursts;
+  assign retain_decim_o = job.cfg.decim;
+
+  assign search_done_o = step_q == STEP_END && flight.search;
+  assign search_done_set_o = flight.set;
+
   assign free_valid_o = step_q == STEP_FREE;
   assign free_o.buffer = job.buffer;
   assign free_o.count = job.bursts;
-  assign eng_result_ready_o = step_q == STEP_FREE && free_grant_i;
 
-  assign set_valid_o = (step_q == STEP_IDLE && eng_result_valid_i) ||
+  assign take = (step_q == STEP_END && (flight.search || retain_hit_i)) ||
       (step_q == STEP_FREE && free_grant_i);
+  assign eng_result_ready_o = take;
+
+  assign set_valid_o = !flight.search &&
+      ((step_q == STEP_IDLE && eng_result_valid_i && flight_valid) || take);
   assign set_channel_o = channel;
   assign set_state_o = (step_q == STEP_IDLE) ? JOB_VERIFYING : JOB_IDLE;
 
   // Check the streams
   // verilator lint_off SYNCASYNCNET
-  `CTR_ASSERT(ResultHeld, step_q != STEP_IDLE |-> eng_result_valid_i)
-  `CTR_ASSERT(PeakInList, step_q == STEP_JOB |-> 4'(peak_q) < result.count)
+  `CTR_ASSERT(ResultHeld, step_q == STEP_IDLE || eng_result_valid_i)
+  `CTR_ASSERT(ResultHasFlight, !eng_result_valid_i || flight_valid)
+  `CTR_ASSERT(FlightRoom, !flight_push_i || flight_ready)
+  `CTR_ASSERT(PeakInList, step_q != STEP_JOB || 4'(peak_q) < result.count)
   `CTR_ASSERT_HANDSHAKE(VerifyJobStable, ver_job_valid_o, ver_job_ready_i, ver_job_o)
   `CTR_ASSERT_HANDSHAKE(HandoffStable, handoff_valid_o, handoff_ready_i, handoff_o)
   `CTR_ASSERT_HANDSHAKE(FreeStable, free_valid_o, free_grant_i, free_o)

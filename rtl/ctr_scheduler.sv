@@ -17,6 +17,11 @@ module ctr_scheduler
     input  lock_state_e  [NUM_CHANNELS-1:0]      chan_lock_i,
     input  logic         [ NUM_CLIENTS-1:0][3:0] client_weight_i,
     input  logic         [ NUM_CLIENTS-1:0][3:0] slot_quota_i,
+    input  logic                                 set_cmd_valid_i,
+    input  set_cmd_t                             set_cmd_i,
+    output set_status_t  [    NUM_SETS-1:0]      set_status_o,
+    output logic         [ NUM_CLIENTS-1:0]      search_full_o,
+    output logic         [ NUM_CLIENTS-1:0][2:0] quota_hold_o,
     input  logic                                 acq_window_valid_i,
     input  acq_window_t                          acq_window_i,
     output logic                                 reserve_valid_o,
@@ -42,6 +47,8 @@ module ctr_scheduler
     input  logic                                 eng_result_valid_i,
     output logic                                 eng_result_ready_o,
     input  acq_result_t                          eng_result_i,
+    input  logic                                 trk_job_valid_i,
+    input  logic                                 trk_job_ready_i,
     output logic                                 ver_job_valid_o,
     input  logic                                 ver_job_ready_i,
     output corr_job_t                            ver_job_o,
@@ -54,27 +61,32 @@ module ctr_scheduler
     input  logic                                 handoff_ack_valid_i,
     input  handoff_ack_t                         handoff_ack_i,
     output logic                                 acq_report_valid_o,
-    output acq_report_t                          acq_report_o
+    output acq_report_t                          acq_report_o,
+    output logic                                 acq_report_search_o,
+    output set_id_t                              acq_report_set_o
 );
 
-  localparam int unsigned FIRST_DEPTH = NUM_CHANNELS * MAX_BURSTS;
+  localparam int unsigned FIRST_DEPTH = NUM_STORES * MAX_BURSTS;
   localparam int unsigned FIRST_ADDR_W = $clog2(FIRST_DEPTH);
   localparam int unsigned BURST_W = $clog2(MAX_BURSTS);
+  localparam int unsigned FREE_PORTS = 4;
+  localparam int unsigned FREE_CAPTURE = 0;
+  localparam int unsigned FREE_DISPATCH = 1;
+  localparam int unsigned FREE_VERIFY = 2;
+  localparam int unsigned FREE_SETS = 3;
 
-  // Leave the owner and lock state unread, because every window and job
-  // carries its own client and generation. Dispatch is plain round robin, so
-  // the weights are unread too, and a slot's settling shows in its close.
+  // Leave the lock state unread, because every window and job carries its own
+  // generation, and a slot's settling shows in its close. The skip counters
+  // and the longest tracking wait are kept for the testbench.
   // verilator lint_off UNUSEDSIGNAL
-  client_t [NUM_CHANNELS-1:0] unused_owner;
   lock_state_e [NUM_CHANNELS-1:0] unused_lock;
-  logic [NUM_CLIENTS-1:0][3:0] unused_weight;
   logic [NUM_SLOTS-1:0] unused_settled;
   logic [NUM_CLIENTS-1:0][15:0] skips;
+  deficit_t [NUM_CLIENTS-1:0] deficits;
+  logic [15:0] longest_wait;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign unused_owner = chan_owner_i;
   assign unused_lock = chan_lock_i;
-  assign unused_weight = client_weight_i;
   assign unused_settled = slot_settled_i;
 
   chan_job_t [NUM_CHANNELS-1:0] jobs;
@@ -93,18 +105,40 @@ module ctr_scheduler
   logic [FIRST_ADDR_W-1:0] first_raddr;
   sample_time_t first_rdata;
   logic last_write;
-  channel_t last_waddr;
+  store_t last_waddr;
   last_snapshot_t last_wdata;
   logic dispatch_last_read;
-  channel_t dispatch_last_addr;
+  store_t dispatch_last_addr;
   logic verify_last_read;
-  channel_t verify_last_addr;
+  store_t verify_last_addr;
   last_snapshot_t last_rdata;
 
+  // Retained sets and searches
+  store_t [NUM_CHANNELS-1:0] chan_store;
+  store_t [NUM_SETS-1:0] set_store;
+  buffer_t [NUM_SETS-1:0][MAX_BURSTS-1:0] set_buffers;
+  logic [NUM_CLIENTS-1:0] search_push;
+  search_t search;
+  logic [1:0] search_done;
+  set_index_t [1:0] search_done_set;
+  client_t retain_client;
+  channel_t retain_channel;
+  logic retain_hit;
+  logic retain_valid;
+  buffer_t [MAX_BURSTS-1:0] retain_buffers;
+  logic [2:0] retain_bursts;
+  decim_t retain_decim;
+
+  // Engine hand-over and charges
+  flight_t flight;
+  logic charge_valid;
+  deficit_t charge;
+  logic trk_wait;
+
   // Buffer release
-  logic [2:0] free_request;
-  logic [2:0] free_grant;
-  free_request_t [2:0] free_requests;
+  logic [FREE_PORTS-1:0] free_request;
+  logic [FREE_PORTS-1:0] free_grant;
+  free_request_t [FREE_PORTS-1:0] free_requests;
   logic free_active_q;
   free_request_t free_list_q;
   logic [BURST_W-1:0] free_index_q;
@@ -119,6 +153,7 @@ module ctr_scheduler
       .chan_cfg_i        (chan_cfg_i),
       .chan_generation_i (chan_generation_i),
       .slot_quota_i      (slot_quota_i),
+      .chan_store_i      (chan_store),
       .acq_window_valid_i(acq_window_valid_i),
       .acq_window_i      (acq_window_i),
       .reserve_valid_o   (reserve_valid_o),
@@ -127,6 +162,7 @@ module ctr_scheduler
       .reserve_done_i    (reserve_done_i),
       .reserve_granted_i (reserve_granted_i),
       .reserve_buffers_i (reserve_buffers_i),
+      .quota_hold_o      (quota_hold_o),
       .open_valid_o      (open_valid_o),
       .open_ready_i      (open_ready_i),
       .open_o            (open_o),
@@ -148,13 +184,13 @@ module ctr_scheduler
       .set_valid_i       (set_valid),
       .set_channel_i     (set_channel),
       .set_state_i       (set_state),
-      .free_valid_o      (free_request[0]),
-      .free_o            (free_requests[0]),
-      .free_grant_i      (free_grant[0]),
+      .free_valid_o      (free_request[FREE_CAPTURE]),
+      .free_o            (free_requests[FREE_CAPTURE]),
+      .free_grant_i      (free_grant[FREE_CAPTURE]),
       .skips_o           (skips)
   );
 
-  // First sample time of every burst
+  // First sample time of every burst of every store
   ctr_ram_1r1w #(
       .WIDTH(TIME_W),
       .DEPTH(FIRST_DEPTH)
@@ -168,10 +204,10 @@ module ctr_scheduler
       .rdata_o(first_rdata)
   );
 
-  // Last snapshot of every collection, verification reads first
+  // Last snapshot of every store, verification reads first
   ctr_ram_1r1w #(
       .WIDTH($bits(last_snapshot_t)),
-      .DEPTH(NUM_CHANNELS)
+      .DEPTH(NUM_STORES)
   ) u_last_snapshots (
       .clk_i  (clk_i),
       .we_i   (last_write),
@@ -182,18 +218,54 @@ module ctr_scheduler
       .rdata_o(last_rdata)
   );
 
-  // Client queues and dispatch to the engine
+  // Retained sets
+  ctr_sched_sets u_sets (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .chan_generation_i(chan_generation_i),
+      .cmd_valid_i      (set_cmd_valid_i),
+      .cmd_i            (set_cmd_i),
+      .retain_client_i  (retain_client),
+      .retain_channel_i (retain_channel),
+      .retain_hit_o     (retain_hit),
+      .retain_valid_i   (retain_valid),
+      .retain_buffers_i (retain_buffers),
+      .retain_bursts_i  (retain_bursts),
+      .retain_decim_i   (retain_decim),
+      .search_push_o    (search_push),
+      .search_o         (search),
+      .search_done_i    (search_done),
+      .search_done_set_i(search_done_set),
+      .status_o         (set_status_o),
+      .buffers_o        (set_buffers),
+      .search_full_o    (search_full_o),
+      .chan_store_o     (chan_store),
+      .set_store_o      (set_store),
+      .free_valid_o     (free_request[FREE_SETS]),
+      .free_o           (free_requests[FREE_SETS]),
+      .free_grant_i     (free_grant[FREE_SETS])
+  );
+
+  // Client queues and weighted dispatch to the engine
   ctr_sched_dispatch #(
       .COMBINE_EN(COMBINE_EN)
   ) u_dispatch (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .chan_cfg_i       (chan_cfg_i),
+      .chan_owner_i     (chan_owner_i),
       .chan_generation_i(chan_generation_i),
+      .client_weight_i  (client_weight_i),
       .jobs_i           (jobs),
+      .chan_store_i     (chan_store),
+      .set_store_i      (set_store),
+      .set_status_i     (set_status_o),
+      .set_buffers_i    (set_buffers),
       .queue_push_i     (queue_push),
       .queue_channel_i  (queue_channel),
       .queue_client_i   (queue_client),
+      .search_push_i    (search_push),
+      .search_i         (search),
       .first_read_o     (first_read),
       .first_addr_o     (first_raddr),
       .first_data_i     (first_rdata),
@@ -204,13 +276,26 @@ module ctr_scheduler
       .job_valid_o      (job_valid_o),
       .job_ready_i      (job_ready_i),
       .job_o            (job_o),
+      .flight_o         (flight),
+      .charge_valid_i   (charge_valid),
+      .charge_client_i  (eng_result_i.job.client),
+      .charge_i         (charge),
+      .deficit_o        (deficits),
       .set_valid_o      (set_valid[0]),
       .set_channel_o    (set_channel[0]),
       .set_state_o      (set_state[0]),
-      .free_valid_o     (free_request[1]),
-      .free_o           (free_requests[1]),
-      .free_grant_i     (free_grant[1])
+      .search_done_o    (search_done[0]),
+      .search_done_set_o(search_done_set[0]),
+      .free_valid_o     (free_request[FREE_DISPATCH]),
+      .free_o           (free_requests[FREE_DISPATCH]),
+      .free_grant_i     (free_grant[FREE_DISPATCH])
   );
+
+  // Charge the reported cycles less the estimate taken at hand-over
+  assign charge_valid = eng_result_valid_i && eng_result_ready_o;
+  assign charge = deficit_t'(job_estimate(
+      eng_result_i.job.guard_rows
+  )) - deficit_t'(eng_result_i.cycles);
 
   // Verification, hand-off and report
   ctr_sched_verify u_verify (
@@ -218,7 +303,10 @@ module ctr_scheduler
       .rst_ni             (rst_ni),
       .now_i              (now_i),
       .chan_cfg_i         (chan_cfg_i),
+      .chan_owner_i       (chan_owner_i),
       .chan_generation_i  (chan_generation_i),
+      .flight_push_i      (job_valid_o && job_ready_i),
+      .flight_i           (flight),
       .eng_result_valid_i (eng_result_valid_i),
       .eng_result_ready_o (eng_result_ready_o),
       .eng_result_i       (eng_result_i),
@@ -226,6 +314,7 @@ module ctr_scheduler
       .last_addr_o        (verify_last_addr),
       .last_grant_i       (verify_last_read),
       .last_data_i        (last_rdata),
+      .trk_wait_i         (trk_wait),
       .ver_job_valid_o    (ver_job_valid_o),
       .ver_job_ready_i    (ver_job_ready_i),
       .ver_job_o          (ver_job_o),
@@ -239,24 +328,51 @@ module ctr_scheduler
       .handoff_ack_i      (handoff_ack_i),
       .acq_report_valid_o (acq_report_valid_o),
       .acq_report_o       (acq_report_o),
+      .acq_report_search_o(acq_report_search_o),
+      .acq_report_set_o   (acq_report_set_o),
+      .retain_client_o    (retain_client),
+      .retain_channel_o   (retain_channel),
+      .retain_hit_i       (retain_hit),
+      .retain_valid_o     (retain_valid),
+      .retain_buffers_o   (retain_buffers),
+      .retain_bursts_o    (retain_bursts),
+      .retain_decim_o     (retain_decim),
+      .search_done_o      (search_done[1]),
+      .search_done_set_o  (search_done_set[1]),
       .set_valid_o        (set_valid[1]),
       .set_channel_o      (set_channel[1]),
       .set_state_o        (set_state[1]),
-      .free_valid_o       (free_request[2]),
-      .free_o             (free_requests[2]),
-      .free_grant_i       (free_grant[2])
+      .free_valid_o       (free_request[FREE_VERIFY]),
+      .free_o             (free_requests[FREE_VERIFY]),
+      .free_grant_i       (free_grant[FREE_VERIFY])
+  );
+
+  // Correlator reservation
+  ctr_sched_reserve u_reserve (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .trk_job_valid_i   (trk_job_valid_i),
+      .trk_job_ready_i   (trk_job_ready_i),
+      .ver_job_valid_i   (ver_job_valid_o),
+      .ver_job_ready_i   (ver_job_ready_i),
+      .ver_result_valid_i(ver_result_valid_i),
+      .ver_result_ready_i(ver_result_ready_o),
+      .trk_wait_o        (trk_wait),
+      .longest_wait_o    (longest_wait)
   );
 
   // Grant one release at a time, verification first
   always_comb begin
     free_grant = '0;
     if (!free_active_q) begin
-      if (free_request[2]) begin
-        free_grant[2] = 1'b1;
-      end else if (free_request[1]) begin
-        free_grant[1] = 1'b1;
-      end else if (free_request[0]) begin
-        free_grant[0] = 1'b1;
+      if (free_request[FREE_VERIFY]) begin
+        free_grant[FREE_VERIFY] = 1'b1;
+      end else if (free_request[FREE_DISPATCH]) begin
+        free_grant[FREE_DISPATCH] = 1'b1;
+      end else if (free_request[FREE_SETS]) begin
+        free_grant[FREE_SETS] = 1'b1;
+      end else if (free_request[FREE_CAPTURE]) begin
+        free_grant[FREE_CAPTURE] = 1'b1;
       end
     end
   end
@@ -270,7 +386,7 @@ module ctr_scheduler
     end else if (|free_grant) begin
       free_active_q <= 1'b1;
       free_index_q  <= '0;
-      for (int unsigned r = 0; r < 3; r++) begin
+      for (int unsigned r = 0; r < FREE_PORTS; r++) begin
         if (free_grant[r]) begin
           free_list_q <= free_requests[r];
         end
@@ -287,7 +403,7 @@ module ctr_scheduler
   assign free_buffer_o = free_list_q.buffer[free_index_q];
 
 `ifndef SYNTHESIS
-  // Buffers held by jobs, for the release check
+  // Buffers held by jobs and sets, for the release check
   logic [NUM_BUFFERS-1:0] held_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -310,15 +426,17 @@ module ctr_scheduler
 
   // Check jobs, buffers and releases
   // verilator lint_off SYNCASYNCNET
-  `CTR_ASSERT(FreeHeldBuffer, free_valid_o |-> held_q[free_buffer_o])
+  `CTR_ASSERT(FreeHeldBuffer, !free_valid_o || held_q[free_buffer_o])
   `CTR_ASSERT(FreeCountValid,
-              free_active_q |-> free_list_q.count != '0 && free_list_q.count <= 3'(MAX_BURSTS))
+              !free_active_q || (free_list_q.count != '0 && free_list_q.count <= 3'(MAX_BURSTS)))
   `CTR_ASSERT(GrantFreeBuffers,
-              reserve_done_i && reserve_granted_i |-> !held_q[reserve_buffers_i[0]])
+              !(reserve_done_i && reserve_granted_i) || !held_q[reserve_buffers_i[0]])
   `CTR_ASSERT(OneGrant, $onehot0(free_grant))
-  `CTR_ASSERT(SetDifferentChannels, &set_valid |-> set_channel[0] != set_channel[1])
+  `CTR_ASSERT(SetDifferentChannels, !(&set_valid) || set_channel[0] != set_channel[1])
+  `CTR_ASSERT(RetainOnlyWithoutFree, !retain_valid || !free_request[FREE_VERIFY])
   `CTR_ASSERT_KNOWN(JobValidKnown, job_valid_o)
   `CTR_ASSERT_KNOWN(OpenValidKnown, open_valid_o)
+  `CTR_ASSERT_KNOWN(VerifyValidKnown, ver_job_valid_o)
   // verilator lint_on SYNCASYNCNET
 
 endmodule

@@ -2,6 +2,7 @@
 
 module ctr_top
   import ctr_pkg::*;
+  import ctr_sched_pkg::*;
 #(
   parameter bit COMBINE_EN = 1'b1,
   parameter bit CARRIER_PHASE_EN = 1'b1
@@ -71,6 +72,11 @@ module ctr_top
   logic [NUM_CLIENTS-1:0][6:0]     buf_quota;
   logic [NUM_CLIENTS-1:0][6:0]     buf_in_use;
   logic [NUM_CLIENTS-1:0][3:0]     slot_quota;
+  logic [NUM_CLIENTS-1:0][2:0]     quota_hold;
+  logic                            set_cmd_valid;
+  set_cmd_t                        set_cmd;
+  set_status_t [NUM_SETS-1:0]      set_status;
+  logic [NUM_CLIENTS-1:0]          search_full;
   ring_cfg_t [NUM_CLIENTS-1:0]     ring_cfg;
   ring_status_t [NUM_CLIENTS-1:0]  ring_status;
 
@@ -164,6 +170,8 @@ module ctr_top
   handoff_ack_t                    handoff_ack;
   logic                            acq_report_valid;
   acq_report_t                     acq_report;
+  logic                            acq_report_search;
+  set_id_t                         acq_report_set;
 
   // Records
   logic                            record_valid;
@@ -373,6 +381,11 @@ module ctr_top
     .chan_lock_i         (chan_lock),
     .client_weight_i     (client_weight),
     .slot_quota_i        (slot_quota),
+    .set_cmd_valid_i     (set_cmd_valid),
+    .set_cmd_i           (set_cmd),
+    .set_status_o        (set_status),
+    .search_full_o       (search_full),
+    .quota_hold_o        (quota_hold),
     .acq_window_valid_i  (acq_window_valid),
     .acq_window_i        (acq_window),
     .reserve_valid_o     (reserve_valid),
@@ -398,6 +411,8 @@ module ctr_top
     .eng_result_valid_i  (eng_result_valid),
     .eng_result_ready_o  (eng_result_ready),
     .eng_result_i        (eng_result),
+    .trk_job_valid_i     (trk_job_valid),
+    .trk_job_ready_i     (trk_job_ready),
     .ver_job_valid_o     (ver_job_valid),
     .ver_job_ready_i     (ver_job_ready),
     .ver_job_o           (ver_job),
@@ -410,7 +425,9 @@ module ctr_top
     .handoff_ack_valid_i (handoff_ack_valid),
     .handoff_ack_i       (handoff_ack),
     .acq_report_valid_o  (acq_report_valid),
-    .acq_report_o        (acq_report)
+    .acq_report_o        (acq_report),
+    .acq_report_search_o (acq_report_search),
+    .acq_report_set_o    (acq_report_set)
   );
 
   // Measurement DMA
@@ -471,6 +488,11 @@ module ctr_top
     .buf_quota_o         (buf_quota),
     .slot_quota_o        (slot_quota),
     .buf_in_use_i        (buf_in_use),
+    .quota_hold_i        (quota_hold),
+    .set_cmd_valid_o     (set_cmd_valid),
+    .set_cmd_o           (set_cmd),
+    .set_status_i        (set_status),
+    .search_full_i       (search_full),
     .cfg_epoch_valid_i   (cfg_epoch_valid),
     .cfg_epoch_channel_i (cfg_epoch_channel),
     .chan_busy_i         (chan_busy),
@@ -482,6 +504,8 @@ module ctr_top
     .ring_status_i       (ring_status),
     .acq_report_valid_i  (acq_report_valid),
     .acq_report_i        (acq_report),
+    .acq_report_search_i (acq_report_search),
+    .acq_report_set_i    (acq_report_set),
     .irq_client_o        (irq_client_o),
     .irq_mgmt_o          (irq_mgmt_o)
   );

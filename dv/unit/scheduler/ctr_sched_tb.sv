@@ -1,0 +1,594 @@
+// Scheduler unit testbench
+
+`timescale 1ns / 1ps
+
+module ctr_sched_tb
+  import ctr_pkg::*;
+  import ctr_sched_pkg::*;
+#(
+    parameter bit COMBINE_EN = 1'b1,
+    parameter bit CARRIER_PHASE_EN = 1'b1
+);
+
+  localparam int unsigned RATIO = 64;
+  localparam int unsigned PERIOD = 36_000;
+  localparam int unsigned OFFER_LEAD = 8_192;
+  localparam int unsigned CORR_CYCLES = CORR_JOB_CYCLES;
+  localparam int unsigned LOW_CN0 = 16'h0A00;
+  localparam int unsigned HIGH_CN0 = 16'h3000;
+  localparam int unsigned WINDOW_CYCLES = 45_000_000;
+  // The correlator model idles one cycle between jobs, and a window that closes
+  // with 23 others waits behind them and at most one verification job.
+  localparam int unsigned CORR_GAP = 1;
+  localparam int unsigned TRACKING_BUDGET = 25 * (CORR_JOB_CYCLES + CORR_GAP);
+  localparam int unsigned EPOCH_CYCLES = UPDATE_EPOCH * CYCLES_PER_SAMPLE;
+  localparam int unsigned BURSTS = COMBINE_EN ? MAX_BURSTS : 1;
+
+  logic clk;
+  logic rst_n;
+  longint cycle;
+  sample_time_t now;
+
+  // Registers
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [APB_ADDR_W-1:0] paddr;
+  logic [APB_DATA_W-1:0] pwdata;
+  logic [2:0] pprot;
+  logic [APB_DATA_W-1:0] prdata;
+  logic pready;
+  logic pslverr;
+  chan_cfg_t [NUM_CHANNELS-1:0] chan_cfg;
+  client_t [NUM_CHANNELS-1:0] chan_owner;
+  logic [NUM_CHANNELS-1:0] cfg_pending;
+  logic [NUM_CLIENTS-1:0][3:0] client_weight;
+  logic [NUM_CLIENTS-1:0][6:0] buf_quota;
+  logic [NUM_CLIENTS-1:0][6:0] buf_in_use;
+  logic [NUM_CLIENTS-1:0][3:0] slot_quota;
+  logic [NUM_CLIENTS-1:0][2:0] quota_hold;
+  logic set_cmd_valid;
+  set_cmd_t set_cmd;
+  set_status_t [NUM_SETS-1:0] set_status;
+  logic [NUM_CLIENTS-1:0] search_full;
+  ring_cfg_t [NUM_CLIENTS-1:0] ring_cfg;
+  ring_status_t [NUM_CLIENTS-1:0] ring_status;
+  logic [NUM_CLIENTS-1:0] irq_client;
+  logic irq_mgmt;
+  logic [31:0] carrier_freq;
+
+  // Tracking bank
+  logic cfg_epoch_valid;
+  channel_t cfg_epoch_channel;
+  logic [NUM_CHANNELS-1:0] chan_busy;
+  lock_state_e [NUM_CHANNELS-1:0] chan_lock;
+  generation_t [NUM_CHANNELS-1:0] chan_generation;
+  logic acq_window_valid;
+  acq_window_t acq_window;
+  logic handoff_valid;
+  logic handoff_ready;
+  handoff_t handoff;
+  logic handoff_ack_valid;
+  handoff_ack_t handoff_ack;
+
+  // Pool, capture, engine and correlator
+  logic reserve_valid;
+  client_t reserve_client;
+  logic [2:0] reserve_count;
+  logic reserve_done;
+  logic reserve_granted;
+  buffer_t [MAX_BURSTS-1:0] reserve_buffers;
+  logic free_valid;
+  buffer_t free_buffer;
+  logic open_valid;
+  logic open_ready;
+  window_desc_t open;
+  logic update_valid;
+  nco_update_t update;
+  logic snap_close_valid;
+  logic snap_close_ready;
+  close_event_t snap_close;
+  logic job_valid;
+  logic job_ready;
+  acq_job_t job;
+  logic eng_result_valid;
+  logic eng_result_ready;
+  acq_result_t eng_result;
+  logic trk_job_valid;
+  logic trk_job_ready;
+  corr_job_t trk_job;
+  logic ver_job_valid;
+  logic ver_job_ready;
+  corr_job_t ver_job;
+  logic ver_result_valid;
+  logic ver_result_ready;
+  corr_result_t ver_result;
+  logic acq_report_valid;
+  acq_report_t acq_report;
+  logic acq_report_search;
+  set_id_t acq_report_set;
+  logic engine_busy;
+  client_t engine_client;
+  int verify_jobs;
+  int tracking_jobs;
+
+  // Model controls
+  logic hold_jobs;
+  logic hold_results;
+  logic hold_verify;
+  int peak_count;
+  logic [15:0] verify_cn0;
+
+  ctr_scheduler #(
+      .COMBINE_EN(COMBINE_EN)
+  ) u_dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .now_i              (now),
+      .chan_cfg_i         (chan_cfg),
+      .chan_owner_i       (chan_owner),
+      .chan_generation_i  (chan_generation),
+      .chan_lock_i        (chan_lock),
+      .client_weight_i    (client_weight),
+      .slot_quota_i       (slot_quota),
+      .set_cmd_valid_i    (set_cmd_valid),
+      .set_cmd_i          (set_cmd),
+      .set_status_o       (set_status),
+      .search_full_o      (search_full),
+      .quota_hold_o       (quota_hold),
+      .acq_window_valid_i (acq_window_valid),
+      .acq_window_i       (acq_window),
+      .reserve_valid_o    (reserve_valid),
+      .reserve_client_o   (reserve_client),
+      .reserve_count_o    (reserve_count),
+      .reserve_done_i     (reserve_done),
+      .reserve_granted_i  (reserve_granted),
+      .reserve_buffers_i  (reserve_buffers),
+      .free_valid_o       (free_valid),
+      .free_buffer_o      (free_buffer),
+      .open_valid_o       (open_valid),
+      .open_ready_i       (open_ready),
+      .open_o             (open),
+      .update_valid_o     (update_valid),
+      .update_o           (update),
+      .slot_settled_i     ('1),
+      .snap_close_valid_i (snap_close_valid),
+      .snap_close_ready_o (snap_close_ready),
+      .snap_close_i       (snap_close),
+      .job_valid_o        (job_valid),
+      .job_ready_i        (job_ready),
+      .job_o              (job),
+      .eng_result_valid_i (eng_result_valid),
+      .eng_result_ready_o (eng_result_ready),
+      .eng_result_i       (eng_result),
+      .trk_job_valid_i    (trk_job_valid),
+      .trk_job_ready_i    (trk_job_ready),
+      .ver_job_valid_o    (ver_job_valid),
+      .ver_job_ready_i    (ver_job_ready),
+      .ver_job_o          (ver_job),
+      .ver_result_valid_i (ver_result_valid),
+      .ver_result_ready_o (ver_result_ready),
+      .ver_result_i       (ver_result),
+      .handoff_valid_o    (handoff_valid),
+      .handoff_ready_i    (handoff_ready),
+      .handoff_o          (handoff),
+      .handoff_ack_valid_i(handoff_ack_valid),
+      .handoff_ack_i      (handoff_ack),
+      .acq_report_valid_o (acq_report_valid),
+      .acq_report_o       (acq_report),
+      .acq_report_search_o(acq_report_search),
+      .acq_report_set_o   (acq_report_set)
+  );
+
+  ctr_regs #(
+      .COMBINE_EN      (COMBINE_EN),
+      .CARRIER_PHASE_EN(CARRIER_PHASE_EN)
+  ) u_regs (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .psel_i             (psel),
+      .penable_i          (penable),
+      .pwrite_i           (pwrite),
+      .paddr_i            (paddr),
+      .pwdata_i           (pwdata),
+      .pstrb_i            (4'hF),
+      .pprot_i            (pprot),
+      .prdata_o           (prdata),
+      .pready_o           (pready),
+      .pslverr_o          (pslverr),
+      .pps_i              (1'b0),
+      .sample_count_i     (now),
+      .frame_phase_i      (4'd0),
+      .input_stall_i      (1'b0),
+      .chan_cfg_o         (chan_cfg),
+      .chan_owner_o       (chan_owner),
+      .cfg_pending_o      (cfg_pending),
+      .carrier_freq_o     (carrier_freq),
+      .client_weight_o    (client_weight),
+      .buf_quota_o        (buf_quota),
+      .slot_quota_o       (slot_quota),
+      .buf_in_use_i       (buf_in_use),
+      .quota_hold_i       (quota_hold),
+      .set_cmd_valid_o    (set_cmd_valid),
+      .set_cmd_o          (set_cmd),
+      .set_status_i       (set_status),
+      .search_full_i      (search_full),
+      .cfg_epoch_valid_i  (cfg_epoch_valid),
+      .cfg_epoch_channel_i(cfg_epoch_channel),
+      .chan_busy_i        (chan_busy),
+      .chan_lock_i        (chan_lock),
+      .chan_generation_i  (chan_generation),
+      .lock_lost_valid_i  (1'b0),
+      .lock_lost_channel_i('0),
+      .ring_cfg_o         (ring_cfg),
+      .ring_status_i      (ring_status),
+      .acq_report_valid_i (acq_report_valid),
+      .acq_report_i       (acq_report),
+      .acq_report_search_i(acq_report_search),
+      .acq_report_set_i   (acq_report_set),
+      .irq_client_o       (irq_client),
+      .irq_mgmt_o         (irq_mgmt)
+  );
+
+  ctr_sched_tb_pool u_pool (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .quota_i          (buf_quota),
+      .in_use_o         (buf_in_use),
+      .reserve_valid_i  (reserve_valid),
+      .reserve_client_i (reserve_client),
+      .reserve_count_i  (reserve_count),
+      .reserve_done_o   (reserve_done),
+      .reserve_granted_o(reserve_granted),
+      .reserve_buffers_o(reserve_buffers),
+      .free_valid_i     (free_valid),
+      .free_buffer_i    (free_buffer)
+  );
+
+  ctr_sched_tb_engine u_engine (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .hold_jobs_i   (hold_jobs),
+      .hold_results_i(hold_results),
+      .peak_count_i  (peak_count),
+      .job_valid_i   (job_valid),
+      .job_ready_o   (job_ready),
+      .job_i         (job),
+      .result_valid_o(eng_result_valid),
+      .result_ready_i(eng_result_ready),
+      .result_o      (eng_result),
+      .busy_o        (engine_busy),
+      .busy_client_o (engine_client)
+  );
+
+  ctr_sched_tb_corr u_corr (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .job_cycles_i      (CORR_CYCLES),
+      .verify_cn0_i      (verify_cn0),
+      .hold_verify_i     (hold_verify),
+      .trk_job_valid_i   (trk_job_valid),
+      .trk_job_ready_o   (trk_job_ready),
+      .trk_job_i         (trk_job),
+      .ver_job_valid_i   (ver_job_valid),
+      .ver_job_ready_o   (ver_job_ready),
+      .ver_job_i         (ver_job),
+      .ver_result_valid_o(ver_result_valid),
+      .ver_result_ready_i(ver_result_ready),
+      .ver_result_o      (ver_result),
+      .verify_jobs_o     (verify_jobs),
+      .tracking_jobs_o   (tracking_jobs)
+  );
+
+  ctr_sched_tb_track u_track (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .now_i              (now),
+      .cycle_i            (cycle),
+      .offer_lead_i       (OFFER_LEAD),
+      .corr_cycles_i      (CORR_CYCLES),
+      .chan_cfg_i         (chan_cfg),
+      .chan_owner_i       (chan_owner),
+      .cfg_pending_i      (cfg_pending),
+      .cfg_epoch_valid_o  (cfg_epoch_valid),
+      .cfg_epoch_channel_o(cfg_epoch_channel),
+      .chan_busy_o        (chan_busy),
+      .chan_lock_o        (chan_lock),
+      .chan_generation_o  (chan_generation),
+      .acq_window_valid_o (acq_window_valid),
+      .acq_window_o       (acq_window),
+      .handoff_valid_i    (handoff_valid),
+      .handoff_ready_o    (handoff_ready),
+      .handoff_i          (handoff),
+      .handoff_ack_valid_o(handoff_ack_valid),
+      .handoff_ack_o      (handoff_ack),
+      .trk_job_valid_o    (trk_job_valid),
+      .trk_job_ready_i    (trk_job_ready),
+      .trk_job_o          (trk_job),
+      .update_valid_i     (update_valid),
+      .update_i           (update),
+      .open_valid_i       (open_valid),
+      .open_ready_o       (open_ready),
+      .open_i             (open),
+      .snap_close_valid_o (snap_close_valid),
+      .snap_close_ready_i (snap_close_ready),
+      .snap_close_o       (snap_close)
+  );
+
+  // Rings stay idle and empty
+  always_comb begin
+    for (int c = 0; c < NUM_CLIENTS; c++) begin
+      ring_status[c] = '0;
+      ring_status[c].idle = 1'b1;
+    end
+  end
+
+  // Clock, cycle count and sample time
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle <= 0;
+      now   <= '0;
+    end else begin
+      cycle <= cycle + 1;
+      if (cycle % CYCLES_PER_SAMPLE == CYCLES_PER_SAMPLE - 1) begin
+        now <= now + 1'b1;
+      end
+    end
+  end
+
+  // Bookkeeping
+  int failures;
+  int checks;
+  string test_name;
+
+  task automatic check(input bit condition, input string what);
+    checks++;
+    if (!condition) begin
+      failures++;
+      $error("%s: %s", test_name, what);
+    end
+  endtask
+
+  // Logs of engine jobs and reports
+  typedef struct {
+    longint             at;
+    channel_t           channel;
+    client_t            client;
+    generation_t        generation;
+    logic               search;
+    logic               stale;
+    logic [63:0]        preamble;
+    logic signed [31:0] rate;
+    buffer_t            buffer0;
+  } job_entry_t;
+
+  typedef struct {
+    longint      at;
+    client_t     client;
+    channel_t    channel;
+    generation_t generation;
+    logic        found;
+    logic        search;
+    set_id_t     set;
+  } report_entry_t;
+
+  // A generation change during the few cycles between the dispatch check and
+  // the hand-over is caught at verification, so only older changes count here.
+  localparam longint DISPATCH_CYCLES = 16;
+
+  longint changed_at[NUM_CHANNELS];
+  generation_t [NUM_CHANNELS-1:0] generation_seen;
+  client_t [NUM_CHANNELS-1:0] chan_owner_seen;
+
+  always @(posedge clk) begin
+    for (int n = 0; n < NUM_CHANNELS; n++) begin
+      if (chan_generation[n] != generation_seen[n] || chan_owner[n] != chan_owner_seen[n]) begin
+        changed_at[n] = cycle;
+      end
+    end
+    generation_seen <= chan_generation;
+    chan_owner_seen <= chan_owner;
+  end
+
+  job_entry_t jobs_log[$];
+  report_entry_t reports_log[$];
+  int stale_jobs;
+  int quota_violations;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (job_valid && job_ready) begin
+        job_entry_t entry;
+        entry.at = cycle;
+        entry.channel = job.channel;
+        entry.client = job.client;
+        entry.generation = job.generation;
+        entry.search = u_dut.flight.search;
+        entry.stale = (job.generation != chan_generation[job.channel] ||
+                       chan_owner[job.channel] != job.client) &&
+            cycle - changed_at[job.channel] > DISPATCH_CYCLES;
+        entry.preamble = job.cfg.preamble;
+        entry.rate = job.centre_rate;
+        entry.buffer0 = job.buffer[0];
+        if (entry.stale) begin
+          stale_jobs++;
+          $display(
+              "monitor: cycle %0d job of channel %0d client %0d generation %0d, channel at %0d",
+              cycle, job.channel, job.client, job.generation, chan_generation[job.channel]);
+        end
+        jobs_log.push_back(entry);
+      end
+      if (acq_report_valid) begin
+        report_entry_t entry;
+        entry.at = cycle;
+        entry.client = acq_report.client;
+        entry.channel = acq_report.channel;
+        entry.generation = acq_report.generation;
+        entry.found = acq_report.found;
+        entry.search = acq_report_search;
+        entry.set = acq_report_set;
+        reports_log.push_back(entry);
+      end
+      for (int c = 0; c < NUM_CLIENTS; c++) begin
+        if (buf_in_use[c] > buf_quota[c]) quota_violations++;
+      end
+    end
+  end
+
+  // APB accesses
+  task automatic apb(input bit write, input logic [15:0] addr, input logic [31:0] data,
+                     input bit privileged, output logic [31:0] rdata, output bit error);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = data;
+    pprot = {2'b00, privileged};
+    @(negedge clk);
+    penable = 1'b1;
+    @(posedge clk);
+    rdata = prdata;
+    error = pslverr;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic write_ok(input logic [15:0] addr, input logic [31:0] data, input bit privileged);
+    logic [31:0] rdata;
+    bit error;
+    apb(1'b1, addr, data, privileged, rdata, error);
+    check(!error, $sformatf("write 0x%04h = 0x%08h refused", addr, data));
+  endtask
+
+  task automatic write_refused(input logic [15:0] addr, input logic [31:0] data,
+                               input bit privileged, input string what);
+    logic [31:0] rdata;
+    bit error;
+    apb(1'b1, addr, data, privileged, rdata, error);
+    check(error, $sformatf("%s was not refused", what));
+  endtask
+
+  task automatic read(input logic [15:0] addr, input bit privileged, output logic [31:0] rdata);
+    bit error;
+    apb(1'b0, addr, '0, privileged, rdata, error);
+    check(!error, $sformatf("read 0x%04h refused", addr));
+  endtask
+
+  function automatic logic [15:0] page(input int client);
+    return 16'(32'h1000 * (client + 1));
+  endfunction
+
+  function automatic logic [15:0] chan_base(input int client, input int channel);
+    return page(client) + 16'h400 + 16'(64 * channel);
+  endfunction
+
+  // Give a channel to a client and start it
+  task automatic start_channel(input int channel, input int client, input int bursts,
+                               input longint first, input bit warm, input int verify,
+                               input int period = PERIOD, input bit enable = 1'b1,
+                               input int ratio = RATIO);
+    logic [15:0] base;
+    base = chan_base(client, channel);
+    write_ok(16'h200 + 16'(4 * channel), 32'(client), 1'b1);
+    write_ok(base + 16'h08, 32'h5A5A_0000 | 32'(channel), 1'b0);
+    write_ok(base + 16'h10, 32'(32) | (32'(ratio) << 8) | (32'(64) << 24), 1'b0);
+    write_ok(base + 16'h14, 32'(period), 1'b0);
+    write_ok(base + 16'h18, first[31:0], 1'b0);
+    write_ok(base + 16'h1C, 32'(first[47:32]), 1'b0);
+    write_ok(base + 16'h24, 32'(1000 * channel), 1'b0);
+    write_ok(base + 16'h28,
+             32'(bursts) | (32'(17) << 8) | (32'(verify) << 16) | (32'(2) << 20) | (32'(3) << 24),
+             1'b0);
+    write_ok(base + 16'h30, 32'h1E00 | (32'(4) << 16), 1'b0);
+    write_ok(base + 16'h00, 32'(enable) | (32'(warm) << 1), 1'b0);
+  endtask
+
+  task automatic stop_channel(input int channel, input int client);
+    write_ok(chan_base(client, channel) + 16'h00, 32'(0), 1'b0);
+    wait (!chan_busy[channel]);
+  endtask
+
+  // Set commands from a client page
+  function automatic logic [31:0] set_command(input set_op_e op, input int set, input int channel);
+    return 32'(op) | (32'(set) << 4) | (32'(channel) << 8);
+  endfunction
+
+  task automatic wait_cycles(input longint count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  function automatic longint in_future(input longint samples);
+    return longint'(now) + samples;
+  endfunction
+
+  function automatic int reports_for(input int client, input int channel);
+    int count;
+    count = 0;
+    foreach (reports_log[k]) begin
+      if (reports_log[k].client == client_t'(client) && reports_log[k].channel == channel_t'(channel))
+        count++;
+    end
+    return count;
+  endfunction
+
+  function automatic int buffers_held();
+    int total;
+    total = 0;
+    for (int c = 0; c < NUM_CLIENTS; c++) total += int'(buf_in_use[c]);
+    return total;
+  endfunction
+
+  task automatic wait_idle_scheduler(input longint limit);
+    longint deadline;
+    deadline = cycle + limit;
+    while (cycle < deadline && (buffers_held() != 0 || u_dut.u_dispatch.step_q != 0)) begin
+      @(posedge clk);
+    end
+  endtask
+
+  `include "ctr_sched_tb_tests.svh"
+
+  initial begin
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pprot = '0;
+    hold_jobs = 1'b0;
+    hold_results = 1'b0;
+    hold_verify = 1'b0;
+    peak_count = 2;
+    verify_cn0 = 16'(LOW_CN0);
+    failures = 0;
+    checks = 0;
+    stale_jobs = 0;
+    quota_violations = 0;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "retain";
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(posedge clk);
+    $display("ctr_sched_tb: test %s, combine %0d", test_name, COMBINE_EN);
+    run_test(test_name);
+    check(u_pool.errors == 0, "buffer pool model saw an error");
+    check(u_track.errors == 0, "tracking bank model saw an error");
+    check(quota_violations == 0, "buffers in use exceeded a quota");
+    $display("ctr_sched_tb: %s %0d checks, %0d failures, %0d cycles", test_name, checks, failures,
+             cycle);
+    $display("ctr_sched_tb: %0d passed, %0d failed", checks - failures, failures);
+    if (failures != 0) begin
+      $error("ctr_sched_tb: FAIL");
+    end else begin
+      $display("ctr_sched_tb: PASS");
+    end
+    $finish;
+  end
+
+endmodule

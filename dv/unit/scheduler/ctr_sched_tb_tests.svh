@@ -1,0 +1,454 @@
+// Scheduler unit tests
+
+localparam logic [15:0] SET_CMD = 16'h100;
+localparam logic [15:0] SET_RATE = 16'h104;
+localparam logic [15:0] SET_RESULT = 16'h108;
+localparam logic [15:0] SET_STATUS = 16'h110;
+localparam logic [15:0] BUF_QUOTA = 16'h050;
+localparam logic [15:0] SLOT_QUOTA = 16'h060;
+localparam logic [15:0] WEIGHT = 16'h040;
+
+function automatic set_status_t set_of(input int client, input int set);
+  return set_status[{client_t'(client), set_id_t'(set)}];
+endfunction
+
+task automatic wait_until_held(input int client, input int set, input longint limit);
+  longint deadline;
+  deadline = cycle + limit;
+  while (cycle < deadline && set_of(client, set).state != SET_HELD) @(posedge clk);
+  check(set_of(client, set).state == SET_HELD, $sformatf(
+        "set %0d of client %0d never held", set, client));
+endtask
+
+task automatic wait_job_state(input int channel, input job_state_e state, input longint limit);
+  longint deadline;
+  deadline = cycle + limit;
+  while (cycle < deadline && u_dut.jobs[channel].state != state) @(posedge clk);
+  check(u_dut.jobs[channel].state == state, $sformatf(
+        "channel %0d never reached job state %s", channel, state.name()));
+endtask
+
+task automatic wait_buffers_free(input int client, input longint limit);
+  longint deadline;
+  deadline = cycle + limit;
+  while (cycle < deadline && buf_in_use[client] != '0) @(posedge clk);
+  check(buf_in_use[client] == '0, $sformatf(
+        "client %0d still holds %0d buffers", client, buf_in_use[client]));
+endtask
+
+// Retain a set, search it with another channel's preamble, release it
+task automatic test_retain();
+  logic [31:0] value;
+  int searches_before;
+  longint mark;
+
+  $display("retain: arm set 0 of client 0 on channel 0");
+  write_ok(page(0) + SET_CMD, set_command(SET_OP_RETAIN, 0, 0), 1'b0);
+  read(page(0) + SET_STATUS, 1'b0, value);
+  check(value[1:0] == 2'(SET_ARMED) && value[6:2] == 5'd0, "armed set status");
+  write_refused(page(0) + SET_CMD, set_command(SET_OP_RETAIN, 0, 0), 1'b0,
+                "retain of an armed set");
+  write_refused(page(0) + SET_CMD, set_command(SET_OP_RETAIN, 1, 0), 1'b0,
+                "second set armed on one channel");
+
+  start_channel(1, 0, BURSTS, in_future(OFFER_LEAD), 1'b0, 1, PERIOD, 1'b0);
+  start_channel(0, 0, BURSTS, in_future(2 * OFFER_LEAD), 1'b0, 1);
+  wait_until_held(0, 0, 64'd20_000_000);
+  stop_channel(0, 0);
+  wait_cycles(1_500_000);
+  check(int'(buf_in_use[0]) == BURSTS, $sformatf(
+        "held set keeps %0d buffers, %0d in use", BURSTS, buf_in_use[0]));
+  read(page(0) + SET_STATUS, 1'b0, value);
+  check(value[1:0] == 2'(SET_HELD) && value[10:8] == 3'(BURSTS) && value[24:16] == 9'(RATIO),
+        $sformatf("held set status 0x%08h", value));
+
+  $display("retain: search the set with channel 1's preamble");
+  @(negedge clk);
+  hold_jobs = 1'b1;
+  write_ok(page(0) + SET_RATE, 32'd12345, 1'b0);
+  mark = cycle;
+  write_ok(page(0) + SET_CMD, set_command(SET_OP_SEARCH, 0, 1), 1'b0);
+  write_refused(page(0) + SET_CMD, set_command(SET_OP_RELEASE, 0, 0), 1'b0,
+                "release with a search pending");
+  read(page(0) + SET_STATUS, 1'b0, value);
+  check(value[15:12] == 4'd1, "one search counted");
+  searches_before = reports_log.size();
+  @(negedge clk);
+  hold_jobs = 1'b0;
+  wait_cycles(400_000);
+  check(set_of(0, 0).searches == '0, "search finished");
+  begin
+    int found;
+    found = 0;
+    foreach (jobs_log[k]) begin
+      if (jobs_log[k].at > mark && jobs_log[k].search) begin
+        found++;
+        check(
+            jobs_log[k].channel == 5'd1 && jobs_log[k].preamble[31:0] == 32'h5A5A_0001 &&
+                jobs_log[k].rate == 32'sd12345 && jobs_log[k].buffer0 == u_dut.set_buffers[0][0],
+            "search job takes the search's channel, preamble, rate and the set's buffers");
+      end
+    end
+    check(found == 1, $sformatf("%0d search jobs dispatched", found));
+  end
+  check(
+      reports_log.size() == searches_before + 1 && reports_log[$].search &&
+          reports_log[$].set == '0 && reports_log[$].channel == 5'd1,
+      "search reported");
+  read(page(0) + SET_RESULT, 1'b0, value);
+  check(value[0] && value[5:4] == 2'd0, "SET_RESULT names the set");
+
+  $display("retain: release the set");
+  write_ok(page(0) + SET_CMD, set_command(SET_OP_RELEASE, 0, 0), 1'b0);
+  wait_buffers_free(0, 1000);
+  check(set_of(0, 0).state == SET_FREE, "released set is free");
+  write_refused(page(0) + SET_CMD, set_command(SET_OP_RELEASE, 0, 0), 1'b0,
+                "release of a free set");
+  write_refused(page(0) + SET_CMD, set_command(SET_OP_SEARCH, 0, 1), 1'b0, "search of a free set");
+endtask
+
+// Refuse requests on another client's channels, sets and quotas
+task automatic test_fences();
+  logic [31:0] value;
+
+  $display("fences: set commands");
+  start_channel(2, 1, BURSTS, in_future(OFFER_LEAD), 1'b0, 1, PERIOD, 1'b0);
+  start_channel(3, 2, BURSTS, in_future(OFFER_LEAD), 1'b0, 1, PERIOD, 1'b0);
+  start_channel(4, 1, BURSTS, in_future(OFFER_LEAD), 1'b0, 1, PERIOD, 1'b0, 128);
+  write_refused(page(0) + SET_CMD, set_command(SET_OP_RETAIN, 0, 2), 1'b0,
+                "retain on another client's channel");
+  write_refused(page(0) + SET_CMD, set_command(SET_OP_RETAIN, 0, 30), 1'b0, "retain on channel 30");
+  write_refused(page(0) + SET_CMD, set_command(SET_OP_NONE, 0, 0), 1'b0, "empty set command");
+  write_ok(page(1) + SET_CMD, set_command(SET_OP_RETAIN, 0, 2), 1'b0);
+  write_refused(page(0) + SET_CMD, set_command(SET_OP_RELEASE, 0, 2), 1'b0,
+                "release of another client's set through one's own page");
+  read(page(0) + SET_STATUS, 1'b0, value);
+  check(value[1:0] == 2'(SET_FREE), "client 0's set 0 untouched");
+  read(page(1) + SET_STATUS, 1'b0, value);
+  check(value[1:0] == 2'(SET_ARMED), "client 1's set 0 armed");
+  write_refused(chan_base(0, 2) + 16'h00, 32'd1, 1'b0, "channel window of another client");
+
+  $display("fences: searches of a held set");
+  write_ok(chan_base(1, 2) + 16'h00, 32'd1, 1'b0);
+  wait_until_held(1, 0, 64'd20_000_000);
+  stop_channel(2, 1);
+  write_refused(page(1) + SET_CMD, set_command(SET_OP_SEARCH, 0, 3), 1'b0,
+                "search with another client's channel");
+  write_refused(page(1) + SET_CMD, set_command(SET_OP_SEARCH, 0, 4), 1'b0,
+                "search with another decimation ratio");
+  write_refused(page(0) + SET_CMD, set_command(SET_OP_SEARCH, 0, 2), 1'b0,
+                "search of a free set of one's own");
+  write_ok(page(1) + SET_CMD, set_command(SET_OP_SEARCH, 0, 2), 1'b0);
+
+  $display("fences: quotas");
+  write_refused(BUF_QUOTA, 32'd12, 1'b0, "unprivileged quota write");
+  write_refused(BUF_QUOTA, 32'd20, 1'b1, "buffer quotas summing past 64");
+  if (COMBINE_EN) begin
+    write_refused(BUF_QUOTA, 32'd2, 1'b1, "non-zero buffer quota below 4");
+  end
+  check(buf_in_use[1] != '0, "client 1 holds buffers");
+  write_refused(BUF_QUOTA + 16'd4, 32'd0, 1'b1, "buffer quota below the buffers in use");
+  write_refused(SLOT_QUOTA, 32'd3, 1'b1, "slot quotas summing past 8");
+  write_refused(WEIGHT, 32'd9, 1'b1, "weight 9");
+  write_refused(WEIGHT, 32'd0, 1'b1, "weight 0");
+  read(BUF_QUOTA, 1'b1, value);
+  check(value == 32'd16, "refused writes leave the buffer quota");
+  read(SLOT_QUOTA, 1'b1, value);
+  check(value == 32'd2, "refused writes leave the slot quota");
+  write_ok(BUF_QUOTA, 32'd8, 1'b1);
+  write_ok(BUF_QUOTA + 16'd8, 32'd24, 1'b1);
+  write_ok(BUF_QUOTA, 32'd0, 1'b1);
+
+  wait_cycles(400_000);
+  write_ok(page(1) + SET_CMD, set_command(SET_OP_RELEASE, 0, 0), 1'b0);
+  wait_buffers_free(1, 1000);
+endtask
+
+// Six channels of one client acquire cold with a quota of 16 buffers
+task automatic test_cold_start();
+  $display("cold_start: six channels of client 0 with 16 buffers and 2 slots");
+  for (int c = 0; c < 6; c++) begin
+    start_channel(c, 0, BURSTS, in_future(OFFER_LEAD + 2812 * c), 1'b0, 1);
+  end
+  wait_cycles(64'(24 * PERIOD * CYCLES_PER_SAMPLE));
+  for (int c = 0; c < 6; c++) begin
+    check(reports_for(0, c) >= 1, $sformatf("channel %0d completed %0d jobs", c, reports_for(0, c)
+          ));
+    $display("cold_start: channel %0d completed %0d jobs", c, reports_for(0, c));
+  end
+  check(stale_jobs == 0, "no stale job reached the engine");
+  for (int c = 0; c < 6; c++) stop_channel(c, 0);
+  wait_buffers_free(0, 64'(4 * PERIOD * CYCLES_PER_SAMPLE));
+endtask
+
+// A queued job of a channel that moves to another client is discarded
+task automatic test_moved();
+  generation_t old_generation;
+  longint moved_at;
+
+  $display("moved: queue a job of channel 5 for client 0");
+  @(negedge clk);
+  hold_jobs = 1'b1;
+  start_channel(5, 0, BURSTS, in_future(OFFER_LEAD), 1'b0, 1);
+  wait_job_state(5, JOB_QUEUED, 64'(8 * PERIOD * CYCLES_PER_SAMPLE));
+  old_generation = chan_generation[5];
+  check(int'(buf_in_use[0]) == BURSTS, "queued job holds its buffers");
+
+  $display("moved: move channel 5 to client 1");
+  stop_channel(5, 0);
+  moved_at = cycle;
+  write_ok(16'h200 + 16'd20, 32'd1, 1'b1);
+  wait_buffers_free(0, 1000);
+  start_channel(5, 1, BURSTS, in_future(OFFER_LEAD), 1'b0, 1);
+  @(negedge clk);
+  hold_jobs = 1'b0;
+  wait_cycles(64'(8 * PERIOD * CYCLES_PER_SAMPLE));
+  foreach (jobs_log[k]) begin
+    if (jobs_log[k].at > moved_at && jobs_log[k].channel == 5'd5) begin
+      check(jobs_log[k].client == 2'd1, "job of the moved channel charged to the new owner");
+    end
+  end
+  check(reports_for(0, 5) == 0, "no report for the old owner");
+  check(reports_for(1, 5) >= 1, "the new owner completes a job");
+  check(stale_jobs == 0, "no stale job reached the engine");
+  stop_channel(5, 1);
+  wait_buffers_free(1, 64'(4 * PERIOD * CYCLES_PER_SAMPLE));
+endtask
+
+// A new configuration at each stage of a job discards the job
+task automatic test_stages();
+  job_state_e stages[4] = '{JOB_COLLECTING, JOB_QUEUED, JOB_RUNNING, JOB_VERIFYING};
+  foreach (stages[k]) begin
+    generation_t old_generation;
+    longint changed_at;
+    int handoffs_before;
+
+    $display("stages: new configuration while %s", stages[k].name());
+    @(negedge clk);
+    verify_cn0 = 16'(HIGH_CN0);
+    hold_jobs = stages[k] == JOB_QUEUED;
+    hold_results = stages[k] == JOB_RUNNING;
+    hold_verify = stages[k] == JOB_VERIFYING;
+    handoffs_before = u_track.accepted_handoffs;
+    start_channel(3, 0, BURSTS, in_future(OFFER_LEAD), 1'b0, 2);
+    wait_job_state(3, stages[k], 64'(8 * PERIOD * CYCLES_PER_SAMPLE));
+    if (stages[k] == JOB_VERIFYING) begin
+      while (u_dut.u_verify.step_q != u_dut.u_verify.STEP_WAIT) @(posedge clk);
+    end
+    old_generation = chan_generation[3];
+    write_ok(chan_base(0, 3) + 16'h20, 32'h0001_0000, 1'b0);
+    while (chan_generation[3] == old_generation) @(posedge clk);
+    changed_at = cycle;
+    @(negedge clk);
+    verify_cn0 = 16'(LOW_CN0);
+    hold_jobs = 1'b0;
+    hold_results = 1'b0;
+    wait_cycles(10);
+    @(negedge clk);
+    hold_verify = 1'b0;
+    wait_cycles(64'(2 * PERIOD * CYCLES_PER_SAMPLE));
+    foreach (jobs_log[k2]) begin
+      if (jobs_log[k2].at > changed_at && jobs_log[k2].channel == 5'd3) begin
+        check(jobs_log[k2].generation != old_generation, "no job of the old generation runs");
+      end
+    end
+    foreach (reports_log[k2]) begin
+      if (reports_log[k2].generation == old_generation && reports_log[k2].channel == 5'd3) begin
+        check(!reports_log[k2].found, "a job of the old generation finds nothing");
+      end
+    end
+    check(u_track.accepted_handoffs == handoffs_before, "no hand-off of the old generation");
+    check(stale_jobs == 0, "no stale job reached the engine");
+    stop_channel(3, 0);
+    wait_buffers_free(0, 64'(4 * PERIOD * CYCLES_PER_SAMPLE));
+    wait_cycles(1000);
+  end
+endtask
+
+// A new capture job overtakes its client's queued searches
+task automatic test_overtake();
+  longint released;
+  int first;
+
+  $display("overtake: retain a set and queue 8 searches");
+  write_ok(page(0) + SET_CMD, set_command(SET_OP_RETAIN, 0, 0), 1'b0);
+  start_channel(0, 0, BURSTS, in_future(OFFER_LEAD), 1'b0, 1);
+  wait_until_held(0, 0, 64'd20_000_000);
+  stop_channel(0, 0);
+  wait_cycles(1_500_000);
+  @(negedge clk);
+  hold_jobs = 1'b1;
+  for (int k = 0; k < SEARCH_DEPTH; k++) begin
+    write_ok(page(0) + SET_RATE, 32'(100 * k), 1'b0);
+    write_ok(page(0) + SET_CMD, set_command(SET_OP_SEARCH, 0, 0), 1'b0);
+  end
+  write_refused(page(0) + SET_CMD, set_command(SET_OP_SEARCH, 0, 0), 1'b0, "ninth queued search");
+
+  $display("overtake: queue a capture job of channel 1");
+  start_channel(1, 0, BURSTS, in_future(OFFER_LEAD), 1'b0, 1);
+  wait_job_state(1, JOB_QUEUED, 64'(8 * PERIOD * CYCLES_PER_SAMPLE));
+  released = cycle;
+  @(negedge clk);
+  hold_jobs = 1'b0;
+  stop_channel(1, 0);
+  wait_cycles(64'(SEARCH_DEPTH + 2) * 40_000);
+  first = -1;
+  foreach (jobs_log[k]) begin
+    if (jobs_log[k].at > released && first < 0) first = k;
+  end
+  check(first >= 0 && !jobs_log[first].search && jobs_log[first].channel == 5'd1,
+        "the capture job runs before the searches");
+  check(set_of(0, 0).searches == '0, "all searches ran");
+  write_ok(page(0) + SET_CMD, set_command(SET_OP_RELEASE, 0, 0), 1'b0);
+  wait_buffers_free(0, 64'(4 * PERIOD * CYCLES_PER_SAMPLE));
+endtask
+
+// Channels searching for absent satellites share the client's slots
+task automatic test_slots();
+  int counts[3];
+  $display("slots: three channels of client 0 on two slots, windows 0.1 ms apart");
+  @(negedge clk);
+  peak_count = 0;
+  for (int c = 0; c < 3; c++) begin
+    start_channel(c, 0, BURSTS, in_future(OFFER_LEAD + 2812 * c), 1'b0, 1);
+  end
+  wait_cycles(64'(24 * PERIOD * CYCLES_PER_SAMPLE));
+  for (int c = 0; c < 3; c++) begin
+    counts[c] = reports_for(0, c);
+    $display("slots: channel %0d completed %0d jobs", c, counts[c]);
+    check(counts[c] >= 2, $sformatf("channel %0d completed only %0d jobs", c, counts[c]));
+  end
+  for (int c = 0; c < 3; c++) stop_channel(c, 0);
+  wait_buffers_free(0, 64'(4 * PERIOD * CYCLES_PER_SAMPLE));
+endtask
+
+// All clients saturate the engine through retained sets while every
+// channel's window reaches the correlator
+task automatic test_saturation(input int weights[NUM_CLIENTS], input int windows,
+                               input longint window_cycles, input real tolerance,
+                               input bit share_check);
+  longint busy[NUM_CLIENTS];
+  longint total;
+  int weight_sum;
+  real worst_error;
+
+  weight_sum = 0;
+  foreach (weights[c]) begin
+    write_ok(WEIGHT + 16'(4 * c), 32'(weights[c]), 1'b1);
+    weight_sum += weights[c];
+  end
+  @(negedge clk);
+  peak_count = 4;
+  verify_cn0 = 16'(LOW_CN0);
+  $display("saturation: weights %0d:%0d:%0d:%0d, %0d windows of %0d cycles", weights[0],
+           weights[1], weights[2], weights[3], windows, window_cycles);
+  begin
+    longint first;
+    first = in_future(4 * OFFER_LEAD);
+    for (int n = 0; n < NUM_CHANNELS; n++) begin
+      start_channel(n, n / 6, BURSTS, first, n % 6 != 0, 4);
+    end
+  end
+  for (int c = 0; c < NUM_CLIENTS; c++) begin
+    write_ok(page(c) + SET_CMD, set_command(SET_OP_RETAIN, 0, 6 * c), 1'b0);
+  end
+  for (int c = 0; c < NUM_CLIENTS; c++) wait_until_held(c, 0, 64'd40_000_000);
+
+  // Keep every client's search queue topped up
+  fork
+    forever begin
+      for (int c = 0; c < NUM_CLIENTS; c++) begin
+        if (set_of(c, 0).searches < 6) begin
+          write_ok(page(c) + SET_RATE, 32'($urandom_range(0, 20000)), 1'b0);
+          write_ok(page(c) + SET_CMD, set_command(SET_OP_SEARCH, 0, 6 * c), 1'b0);
+        end
+      end
+      wait_cycles(500);
+    end
+  join_none
+  wait_cycles(400_000);
+
+  worst_error = 0.0;
+  for (int w = 0; w < windows; w++) begin
+    longint idle[NUM_CLIENTS];
+    foreach (busy[c]) begin
+      busy[c] = 0;
+      idle[c] = 0;
+    end
+    @(negedge clk);
+    u_track.worst_finish = 0;
+    for (longint k = 0; k < window_cycles; k++) begin
+      @(posedge clk);
+      if (engine_busy) busy[engine_client]++;
+      for (int c = 0; c < NUM_CLIENTS; c++) begin
+        if (!u_dut.u_dispatch.backlogged[c]) idle[c]++;
+      end
+    end
+    total = 0;
+    foreach (busy[c]) total += busy[c];
+    $display("saturation: window %0d engine busy %0d of %0d cycles (%.2f%%)", w, total,
+             window_cycles, 100.0 * real'(total) / real'(window_cycles));
+    foreach (idle[c]) begin
+      check(idle[c] == 0, $sformatf(
+            "window %0d client %0d had no queued job for %0d cycles", w, c, idle[c]));
+    end
+    for (int c = 0; c < NUM_CLIENTS; c++) begin
+      real share;
+      real target;
+      real error;
+      share  = real'(busy[c]) / real'(total);
+      target = real'(weights[c]) / real'(weight_sum);
+      error  = (share - target) / target;
+      if (error < 0.0) error = -error;
+      if (error > worst_error) worst_error = error;
+      $display("saturation: window %0d client %0d cycles %0d share %.4f target %.4f error %.2f%%",
+               w, c, busy[c], share, target, 100.0 * error);
+      if (share_check) begin
+        check(error <= tolerance, $sformatf(
+              "window %0d client %0d share %.4f target %.4f", w, c, share, target));
+      end
+    end
+    $display("saturation: window %0d worst tracking finish %0d cycles after close, budget %0d", w,
+             u_track.worst_finish, TRACKING_BUDGET);
+    check(u_track.worst_finish <= longint'(EPOCH_CYCLES), $sformatf(
+          "tracking window finished %0d cycles after close, past its update epoch",
+          u_track.worst_finish
+          ));
+    check(u_track.worst_finish <= longint'(TRACKING_BUDGET), $sformatf(
+          "tracking window finished %0d cycles after close", u_track.worst_finish));
+    check(u_dut.u_reserve.longest_q <= 16'(TRACKING_BUDGET), "tracking wait bound");
+  end
+  disable fork;
+  $display("saturation: worst share error %.2f%% over %0d windows, %0d verification jobs",
+           100.0 * worst_error, windows, verify_jobs);
+endtask
+
+task automatic run_test(input string name);
+  int weights[NUM_CLIENTS];
+  int windows;
+  longint window_cycles;
+  string weight_text;
+  if (!$value$plusargs("WINDOWS=%d", windows)) windows = 2;
+  if (!$value$plusargs("WINDOW_CYCLES=%d", window_cycles)) window_cycles = WINDOW_CYCLES;
+  weights = '{1, 2, 3, 4};
+  if ($value$plusargs("WEIGHTS=%s", weight_text)) begin
+    void'($sscanf(weight_text, "%d:%d:%d:%d", weights[0], weights[1], weights[2], weights[3]));
+  end
+  // A 10 ms window holds about 12 jobs of the lightest client at 1:2:3:4, and the
+  // scheduler's lag of about 1.2 jobs is 10% of that, so the short run allows 15%.
+  case (name)
+    "retain": test_retain();
+    "fences": test_fences();
+    "cold_start": test_cold_start();
+    "moved": test_moved();
+    "stages": test_stages();
+    "overtake": test_overtake();
+    "slots": test_slots();
+    "reserve": test_saturation(weights, 1, 64'd4_500_000, 0.15, 1'b1);
+    "fairness": test_saturation(weights, windows, window_cycles, 0.05, 1'b1);
+    default: begin
+      failures++;
+      $error("unknown test %s", name);
+    end
+  endcase
+endtask
