@@ -77,7 +77,7 @@ fairness:
 # Deliberate one-line faults, each run against its listed test
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --sim "$(SIM_RUN)" --out $(BUILD)/mutants \
-	  --jobs $(JOBS) dv/mutants/mutants.tsv
+	  --random-state "$(SIM_RANDOM_STATE)" --jobs $(JOBS) dv/mutants/mutants.tsv
 
 clean:
 	rm -rf $(BUILD)

@@ -47,12 +47,9 @@ def run_mutant(row, tests, sim, out_root):
     matching = [t for t in tests if t["name"] == row["test"]]
     if not matching:
         return row, "error", f"no test named {row['test']}"
-    cwd = os.getcwd()
-    try:
-        os.chdir(work)
-        _, passed, detail, _ = run_tests.run_one(dict(matching[0]), sim, os.path.join(work, "run"))
-    finally:
-        os.chdir(cwd)
+    # Run in the copy; the output folder is absolute, so nothing else depends on the cwd
+    _, passed, detail, _ = run_tests.run_one(dict(matching[0]), sim, os.path.join(work, "run"),
+                                             cwd=work)
     log = os.path.join(work, "run", row["test"], "sim.log")
     text = open(log, encoding="utf-8", errors="replace").read() if os.path.exists(log) else ""
     if passed:
@@ -73,7 +70,10 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--lists", nargs="+", default=["dv/tests/unit.txt", "dv/tests/tests.txt"])
     parser.add_argument("--units", default="", help="comma-separated units to run, all if empty")
+    parser.add_argument("--random-state", default="",
+                        help="simulator options for a random initial state, {seed} replaced")
     args = parser.parse_args()
+    run_tests.RANDOM_STATE = args.random_state
 
     tests = []
     for path in args.lists:

@@ -67,7 +67,7 @@ def read_known(path):
 RANDOM_STATE = ""
 
 
-def run_one(test, sim, out_root):
+def run_one(test, sim, out_root, cwd=None):
     out = os.path.join(out_root, test["name"])
     os.makedirs(out, exist_ok=True)
     log_path = os.path.join(out, "sim.log")
@@ -78,7 +78,7 @@ def run_one(test, sim, out_root):
             log.write(f"$ {command}\n")
             log.flush()
             result = subprocess.run(command, shell=True, stdout=log, stderr=subprocess.STDOUT,
-                                    timeout=test["timeout"], check=False)
+                                    timeout=test["timeout"], check=False, cwd=cwd)
             if result.returncode != 0:
                 return test, False, f"preparation failed ({result.returncode})", time.time() - start
         command = shlex.split(sim)
@@ -96,7 +96,7 @@ def run_one(test, sim, out_root):
         log.flush()
         try:
             result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                    timeout=test["timeout"], check=False, text=True)
+                                    timeout=test["timeout"], check=False, text=True, cwd=cwd)
         except subprocess.TimeoutExpired:
             log.write("wall-clock time-out\n")
             return test, False, "wall-clock time-out", time.time() - start

@@ -181,6 +181,12 @@ def shifted_bursts(rng, job, carrier, row, bin_index, hypothesis, amplitude):
     return parts
 
 
+# With R = 69 and this centre, R (limit + 2 centre) + 1 is a multiple of 2^25, so the
+# lowest bin inside the limit changes if the sum is off by one
+EDGE_DECIM = 69
+EDGE_CENTRE = 213_452
+
+
 def combine_job(rng, buffers, bursts, decim, spacing, carrier, **fields):
     start = int(rng.integers(0, 1 << 47))
     job = random_job(rng, buffers[bursts - 1], bursts=bursts, **fields)
@@ -275,6 +281,14 @@ def build_combine(rng):
     place(job, [[p] for p in parts], 600)
     jobs.append(("four bursts at -400 Hz/s, R = 256", job))
 
+    # Job 9: low Doppler limit exactly on a bin boundary at odd R, bursts either side of it
+    job = combine_job(rng, [60, 61, 62, 63], 1, EDGE_DECIM, SECOND, 1_600_000_000,
+                      hypotheses=1, centre_freq=EDGE_CENTRE, threshold=5 * 4096)
+    inside = burst(rng, job["preamble"], job["preamble_len"], job["guard_rows"] + 12, 231, 1500)
+    outside = burst(rng, job["preamble"], job["preamble_len"], job["guard_rows"] + 40, 230, 1500)
+    place(job, [[inside, outside]], 600)
+    jobs.append(("Doppler limit on a bin boundary", job))
+
     return words, jobs
 
 
@@ -282,7 +296,7 @@ def build_combine(rng):
 PLANTED_TOP = {
     (0, 0): (56, 37), (0, 6): (63, 0),
     (1, 0): (30, 20), (1, 1): (40, 0), (1, 3): (10, 246), (1, 6): (5, 20), (1, 7): (33, 0),
-    (1, 8): (45, 10),
+    (1, 8): (45, 10), (1, 9): (12, 231),
 }
 PLANTED_EDGES = [(0, 3), (63, 250), (30, 0), (45, 255)]
 
@@ -329,6 +343,13 @@ def check_planted(combine_en, index, result, job):
     if index == 8 and (peaks[0]["hypothesis"] != 0 or
                        max(abs(int(s)) for s in coeff["bin_shift"][:, 0]) != 3):
         return f"job 8: hypothesis {peaks[0]['hypothesis']}, shifts {coeff['bin_shift'][:, 0]}"
+    if index == 9:
+        edge = (model.DOPPLER_LIMIT + 2 * job["centre_freq"]) * job["decim"] + 1
+        if edge % (1 << 25) or coeff["bin_low"] != -25:
+            return f"job 9: low limit {coeff['bin_low']} is not on a bin boundary"
+        if any(b == 230 for _, b in found) or not result["blocked"][:, 230].all() \
+                or result["blocked"][:, 231].any():
+            return f"job 9: peaks {found}, bins 230 and 231 not either side of the limit"
     return None
 
 

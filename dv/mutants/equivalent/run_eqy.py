@@ -1,0 +1,87 @@
+#!/usr/bin/env python3
+"""Prove surviving faults equivalent to the design with eqy."""
+
+import argparse
+import glob
+import os
+import shutil
+import subprocess
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(HERE, ".."))
+import run_mutants  # noqa: E402
+
+
+def prepare(row, work):
+    """Copy rtl/ as the gold design and again, with the fault applied, as the gate design."""
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    shutil.copytree("rtl", os.path.join(work, "gold"))
+    shutil.copytree("rtl", os.path.join(work, "gate"))
+    target = os.path.join(work, "gate", os.path.relpath(row["file"], "rtl"))
+    with open(target, encoding="utf-8") as handle:
+        lines = handle.readlines()
+    number = int(row["line"]) - 1
+    if number >= len(lines) or lines[number].strip() != row["old"]:
+        return False
+    indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
+    lines[number] = indent + row["new"] + "\n"
+    with open(target, "w", encoding="utf-8") as handle:
+        handle.writelines(lines)
+    return True
+
+
+def prove(script, row, out, jobs, timeout):
+    work = os.path.abspath(os.path.join(out, row["id"]))
+    if not prepare(row, work):
+        return False, "line no longer matches the table"
+    command = ["eqy", "-f", "-j", str(jobs), "-d", "proof", script]
+    try:
+        result = subprocess.run(command, cwd=work, stdout=subprocess.PIPE,
+                                stderr=subprocess.STDOUT, text=True, timeout=timeout,
+                                check=False)
+    except FileNotFoundError:
+        return False, "eqy not found"
+    except subprocess.TimeoutExpired:
+        return False, f"no answer within {timeout} s"
+    with open(os.path.join(work, "eqy.log"), "w", encoding="utf-8") as log:
+        log.write(result.stdout)
+    if result.returncode == 0 and "DONE (PASS" in result.stdout:
+        return True, "proved equivalent"
+    return False, f"eqy exit {result.returncode}, log {work}/eqy.log"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("ids", nargs="*", help="fault ids, every script in this folder if none")
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--out", default="build/eqy")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=1800)
+    args = parser.parse_args()
+
+    scripts = {os.path.splitext(os.path.basename(path))[0]: os.path.abspath(path)
+               for path in glob.glob(os.path.join(HERE, "*.eqy"))}
+    ids = args.ids or sorted(scripts)
+    rows = {row["id"]: row for row in run_mutants.read_table(args.table)}
+
+    passed = failed = 0
+    for fault in ids:
+        if fault not in scripts or fault not in rows:
+            print(f"eqy: {fault} has no script or no table row", flush=True)
+            failed += 1
+            continue
+        print(f"eqy: {fault} {rows[fault]['file']}:{rows[fault]['line']} running", flush=True)
+        ok, detail = prove(scripts[fault], rows[fault], args.out, args.jobs, args.timeout)
+        print(f"eqy: {fault} {'PASS' if ok else 'FAIL'} {detail}", flush=True)
+        if ok:
+            passed += 1
+        else:
+            failed += 1
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 and passed > 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
