@@ -16,7 +16,7 @@ PARAMS_reduced := COMBINE_EN=0 CARRIER_PHASE_EN=0
 TEST_LISTS := dv/tests/unit.txt dv/tests/tests.txt
 ONLY ?=
 
-.PHONY: all ci lint elab test test-model test-sim accuracy detection fairness mutants clean \
+.PHONY: all ci lint elab test test-model test-sim accuracy detection fairness mutants coverage formal clean \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -78,6 +78,16 @@ fairness:
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --sim "$(SIM_RUN)" --out $(BUILD)/mutants \
 	  --random-state "$(SIM_RANDOM_STATE)" --jobs $(JOBS) dv/mutants/mutants.tsv
+
+# Line and branch coverage of the simulations, with the cover points
+COVERAGE_LISTS ?= dv/tests/unit.txt
+coverage:
+	$(PYTHON) dv/coverage/run_coverage.py --verilator $(VERILATOR) --out $(BUILD)/coverage \
+	  --jobs $(JOBS) --only "$(ONLY)" --extra-list dv/formal/ctr_props.f $(COVERAGE_LISTS)
+
+# Proofs of the ring, reservation and buffer pool properties
+formal:
+	$(PYTHON) dv/formal/run_formal.py --out $(BUILD)/formal --jobs $(JOBS) --only "$(ONLY)"
 
 clean:
 	rm -rf $(BUILD)

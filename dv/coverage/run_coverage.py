@@ -1,0 +1,479 @@
+#!/usr/bin/env python3
+"""Line, branch and cover-point coverage of the RTL from the test lists."""
+
+import argparse
+import json
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+from collections import defaultdict
+from concurrent.futures import ThreadPoolExecutor
+
+sys.dont_write_bytecode = True
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "scripts"))
+from run_tests import BUILD_PARAMS, SUMMARY, read_list  # noqa: E402 pylint: disable=wrong-import-position
+
+COMPILE_PREFIXES = ("+incdir+", "+define+", "-G", "-D")
+ERROR_LINE = re.compile(r"%Error|Assertion failed")
+
+
+def log(message):
+    print(message, flush=True)
+
+
+def expand_list(path, seen=None):
+    """Return the source files named by a file list, nested lists included."""
+    seen = seen if seen is not None else set()
+    files = []
+    if path in seen:
+        return files
+    seen.add(path)
+    with open(path, encoding="utf-8") as handle:
+        tokens = shlex.split(handle.read(), comments=True)
+    index = 0
+    while index < len(tokens):
+        token = tokens[index]
+        if token == "-f" and index + 1 < len(tokens):
+            files += expand_list(tokens[index + 1], seen)
+            index += 1
+        elif not token.startswith(("+", "-")):
+            files.append(os.path.normpath(token))
+        index += 1
+    return files
+
+
+def unit_of(test):
+    """Name the unit by the folder of the test's first file list."""
+    folder = os.path.dirname(test["lists"][0])
+    parts = folder.split(os.sep)
+    if len(parts) >= 3 and parts[:2] == ["dv", "unit"]:
+        return parts[2]
+    return "top" if parts[:2] == ["dv", "tb"] or test["top"] == "ctr_tb" else folder
+
+
+def split_args(test, out):
+    """Separate build options from run-time plusargs."""
+    build, run = [], []
+    for arg in test["args"]:
+        arg = arg.replace("{out}", out)
+        (build if arg.startswith(COMPILE_PREFIXES) else run).append(arg)
+    return build, run
+
+
+# Build
+
+def bound_files(extra_lists, design_files):
+    """Pick the bound checkers whose target module the build compiles."""
+    modules = set()
+    for path in design_files:
+        if os.path.exists(path):
+            with open(path, encoding="utf-8") as handle:
+                modules.update(re.findall(r"^\s*module\s+(\w+)", handle.read(), re.M))
+    files = []
+    checkers = {}
+    binds = []
+    for file_list in extra_lists:
+        for path in expand_list(file_list):
+            with open(path, encoding="utf-8") as handle:
+                text = handle.read()
+            targets = re.findall(r"^\s*bind\s+(\w+)\s+(\w+)", text, re.M)
+            if targets:
+                binds.append((path, targets))
+            for name in re.findall(r"^\s*module\s+(\w+)", text, re.M):
+                checkers[name] = path
+    for path, targets in binds:
+        wanted = [checker for target, checker in targets if target in modules]
+        if wanted:
+            files += [checkers[c] for c in wanted if checkers.get(c) and checkers[c] not in files]
+            files.append(path)
+    return files
+
+
+def build_command(args, test, build_args, obj):
+    command = [args.verilator, "--binary", "--timing", "--assert",
+               "--coverage-line", "--coverage-user", "-Wno-fatal",
+               "--build-jobs", str(args.build_jobs),
+               "--top-module", test["top"], "--Mdir", obj, "-o", "sim"]
+    command += BUILD_PARAMS[test["build"]]
+    design_files = []
+    for file_list in test["lists"]:
+        command += ["-f", file_list]
+        design_files += expand_list(file_list)
+    command += bound_files(args.extra_list, design_files)
+    command += build_args
+    return command
+
+
+def build_one(args, key, test, build_args):
+    obj = os.path.join(args.out, "obj", key)
+    os.makedirs(obj, exist_ok=True)
+    command = build_command(args, test, build_args, obj)
+    start = time.time()
+    with open(os.path.join(obj, "build.log"), "w", encoding="utf-8") as handle:
+        handle.write("$ " + shlex.join(command) + "\n")
+        handle.flush()
+        result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, check=False,
+                                timeout=args.build_timeout)
+    binary = os.path.join(obj, "sim")
+    ok = result.returncode == 0 and os.path.exists(binary)
+    return ok, binary, time.time() - start
+
+
+# Run
+
+def prepare(test, out):
+    os.makedirs(out, exist_ok=True)
+    with open(os.path.join(out, "prep.log"), "w", encoding="utf-8") as handle:
+        for step in test["prep"]:
+            command = step.replace("{out}", out)
+            handle.write(f"$ {command}\n")
+            handle.flush()
+            result = subprocess.run(command, shell=True, stdout=handle, stderr=subprocess.STDOUT,
+                                    timeout=test["timeout"], check=False)
+            if result.returncode != 0:
+                return False
+    return True
+
+
+def run_one(test, binary, out, run_args):
+    data = os.path.join(out, "coverage.dat")
+    if os.path.exists(data):
+        os.remove(data)
+    command = [binary, f"+verilator+seed+{test['seed']}", "+verilator+error+limit+1000000",
+               f"+verilator+coverage+file+{data}"]
+    if test["random"]:
+        seed, _, _ = test["random"].partition(":")
+        # Randomize the whole model, because the initial state cannot be given per module
+        command[1] = f"+verilator+seed+{seed}"
+        command.append("+verilator+rand+reset+2")
+    command += run_args
+    start = time.time()
+    with open(os.path.join(out, "sim.log"), "w", encoding="utf-8") as handle:
+        handle.write("$ " + shlex.join(command) + "\n")
+        handle.flush()
+        try:
+            result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                    text=True, timeout=test["timeout"], check=False)
+        except subprocess.TimeoutExpired:
+            handle.write("wall-clock time-out\n")
+            return False, "wall-clock time-out", time.time() - start
+        handle.write(result.stdout)
+    seconds = time.time() - start
+    passed = failed = None
+    errors = 0
+    for line in result.stdout.splitlines():
+        match = SUMMARY.match(line)
+        if match:
+            passed, failed = int(match.group(1)), int(match.group(2))
+        if ERROR_LINE.search(line):
+            errors += 1
+    if not os.path.exists(data):
+        return False, f"no coverage data (exit {result.returncode})", seconds
+    if result.returncode != 0:
+        return False, f"simulator exit {result.returncode}", seconds
+    if passed is None:
+        return False, "no summary line", seconds
+    if failed or not passed or errors:
+        return False, f"{passed} passed, {failed} failed, {errors} error lines", seconds
+    return True, f"{passed} checks passed", seconds
+
+
+# Coverage data
+
+def merge(args, files, target):
+    command = [args.verilator_coverage, "--write", target + ".dat", "--write-info",
+               target + ".info"] + files
+    result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                            check=False)
+    if result.returncode != 0:
+        sys.exit(f"coverage merge failed: {result.stdout}")
+
+
+def read_info(path):
+    """Line and branch hit counts per source file from an lcov file."""
+    lines = defaultdict(dict)
+    branches = defaultdict(dict)
+    current = None
+    with open(path, encoding="utf-8") as handle:
+        for text in handle:
+            text = text.strip()
+            if text.startswith("SF:"):
+                current = os.path.normpath(text[3:])
+            elif text.startswith("DA:"):
+                number, count = text[3:].split(",")[:2]
+                line = int(number)
+                lines[current][line] = lines[current].get(line, 0) + int(count)
+            elif text.startswith("BRDA:"):
+                number, block, branch, count = text[5:].split(",")
+                key = (int(number), block, branch)
+                hits = 0 if count == "-" else int(count)
+                branches[current][key] = branches[current].get(key, 0) + hits
+    return lines, branches
+
+
+def read_points(path):
+    """Hit counts of user cover points by hierarchical name."""
+    points = defaultdict(int)
+    with open(path, encoding="latin-1") as handle:
+        for text in handle:
+            if not text.startswith("C '"):
+                continue
+            body, _, count = text.rstrip().rpartition("' ")
+            fields = dict(item.split("\x02", 1) for item in body[3:].split("\x01") if "\x02" in item)
+            if not fields.get("page", "").startswith("v_user"):
+                continue
+            name = fields.get("h") or fields.get("o", "")
+            points[name] += int(count)
+    return points
+
+
+def find_lines(path, spec):
+    """Resolve FIRST[-LAST] or /TEXT/+COUNT to a line range of a file."""
+    if spec.startswith("/"):
+        text, _, count = spec[1:].rpartition("/")
+        with open(path, encoding="utf-8") as handle:
+            for number, line in enumerate(handle, 1):
+                if text in line:
+                    return number, number + int(count.lstrip("+") or 0)
+        sys.exit(f"exclusion text {text!r} not found in {path}")
+    first, _, last = spec.partition("-")
+    return int(first), int(last or first)
+
+
+def read_exclusions(path):
+    """Excluded line ranges per file: FILE LINES KIND reason."""
+    exclusions = defaultdict(list)
+    if not path:
+        return exclusions
+    with open(path, encoding="utf-8") as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            fields = shlex.split(text)
+            fields = fields[:3] + [" ".join(fields[3:])]
+            if len(fields) < 4 or fields[2] not in ("line", "branch", "both") or not fields[3]:
+                sys.exit(f"{path}:{number}: needs file, lines, line|branch|both and a reason")
+            first, last = find_lines(fields[0], fields[1])
+            exclusions[os.path.normpath(fields[0])].append((first, last, fields[2]))
+    return exclusions
+
+
+def excluded(ranges, line, kind):
+    return any(first <= line <= last and what in (kind, "both") for first, last, what in ranges)
+
+
+def file_figures(lines, branches, exclusions, path):
+    ranges = exclusions.get(path, [])
+    line_hits = [count for line, count in lines.get(path, {}).items()
+                 if not excluded(ranges, line, "line")]
+    branch_hits = [count for key, count in branches.get(path, {}).items()
+                   if not excluded(ranges, key[0], "branch")]
+    skipped = (len(lines.get(path, {})) - len(line_hits),
+               len(branches.get(path, {})) - len(branch_hits))
+    return ((sum(1 for c in line_hits if c), len(line_hits)),
+            (sum(1 for c in branch_hits if c), len(branch_hits)), skipped)
+
+
+def percent(pair):
+    hit, total = pair
+    return 100.0 * hit / total if total else 100.0
+
+
+def read_cover_points(path):
+    """Cover points of the test plan: NAME PATTERN description."""
+    points = []
+    if not path:
+        return points
+    with open(path, encoding="utf-8") as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            fields = text.split(None, 2)
+            if len(fields) < 3:
+                sys.exit(f"{path}:{number}: needs name, pattern and description")
+            points.append((fields[0], re.compile(fields[1]), fields[2]))
+    return points
+
+
+# Report
+
+def report_files(handle, title, paths, lines, branches, exclusions, target, compiled):
+    handle.write(f"\n{title}\n")
+    handle.write(f"{'file':34} {'lines':>13} {'%':>6} {'branches':>13} {'%':>6}  excl  result\n")
+    misses = 0
+    line_sum = [0, 0]
+    branch_sum = [0, 0]
+    for path in sorted(paths):
+        line_pair, branch_pair, skipped = file_figures(lines, branches, exclusions, path)
+        if path not in compiled:
+            result = "NOT RUN"
+            misses += 1
+        elif path not in lines and path not in branches:
+            result = "no points"
+        elif percent(line_pair) < target or percent(branch_pair) < target:
+            result = "BELOW"
+            misses += 1
+        else:
+            result = "ok"
+        line_sum = [line_sum[0] + line_pair[0], line_sum[1] + line_pair[1]]
+        branch_sum = [branch_sum[0] + branch_pair[0], branch_sum[1] + branch_pair[1]]
+        handle.write(f"{path:34} {line_pair[0]:>6}/{line_pair[1]:<6} {percent(line_pair):6.1f} "
+                     f"{branch_pair[0]:>6}/{branch_pair[1]:<6} {percent(branch_pair):6.1f}  "
+                     f"{skipped[0] + skipped[1]:>4}  {result}\n")
+    handle.write(f"{'total':34} {line_sum[0]:>6}/{line_sum[1]:<6} {percent(line_sum):6.1f} "
+                 f"{branch_sum[0]:>6}/{branch_sum[1]:<6} {percent(branch_sum):6.1f}\n")
+    return misses
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("lists", nargs="*", default=["dv/tests/unit.txt"])
+    parser.add_argument("--out", default="build/coverage")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--build-jobs", type=int, default=2)
+    parser.add_argument("--build-timeout", type=int, default=3600)
+    parser.add_argument("--only", default="")
+    parser.add_argument("--target", type=float, default=90.0)
+    parser.add_argument("--rtl-list", default="rtl/ctr.f")
+    parser.add_argument("--extra-list", action="append", default=[],
+                        help="file list of bound checkers, each added where its target is built")
+    parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
+    parser.add_argument("--cover-points", default="dv/coverage/cover_points.txt")
+    parser.add_argument("--verilator", default="verilator")
+    parser.add_argument("--verilator-coverage", default="verilator_coverage")
+    parser.add_argument("--report-only", action="store_true",
+                        help="report from the coverage data of an earlier run")
+    args = parser.parse_args()
+
+    tests = []
+    for path in args.lists:
+        tests += read_list(path)
+    if args.only:
+        tests = [t for t in tests if re.search(args.only, t["name"])]
+    if not tests:
+        sys.exit("no tests selected")
+    os.makedirs(args.out, exist_ok=True)
+
+    # Name each build by what is compiled into it
+    builds = {}
+    for test in tests:
+        out = os.path.abspath(os.path.join(args.out, "run", test["name"]))
+        build_args, run_args = split_args(test, out)
+        key_text = "|".join([test["top"], test["build"], *test["lists"], *build_args])
+        key = builds.setdefault(key_text, {"key": f"{test['name']}", "test": test,
+                                           "args": build_args, "tests": []})["key"]
+        builds[key_text]["tests"].append((test, out, run_args))
+        test["key"] = key
+        test["unit"] = unit_of(test)
+
+    results = {}
+    if not args.report_only:
+        log(f"coverage: {len(tests)} tests in {len(builds)} builds on {args.jobs} jobs")
+
+        def build_and_run(entry):
+            outcome = []
+            prepared = {}
+            for test, out, _ in entry["tests"]:
+                prepared[test["name"]] = prepare(test, out)
+            ok, binary, seconds = build_one(args, entry["key"], entry["test"], entry["args"])
+            log(f"{'BUILT' if ok else 'BUILD FAILED'} {entry['key']} {seconds:.0f}s")
+            for test, out, run_args in entry["tests"]:
+                if not ok:
+                    outcome.append((test, False, "build failed, log "
+                                    f"{args.out}/obj/{entry['key']}/build.log", 0.0))
+                elif not prepared[test["name"]]:
+                    outcome.append((test, False, f"preparation failed, log {out}/prep.log", 0.0))
+                else:
+                    passed, detail, run_seconds = run_one(test, binary, out, run_args)
+                    log(f"{'PASS' if passed else 'FAIL'} {test['name']} {detail} "
+                        f"{run_seconds:.0f}s")
+                    outcome.append((test, passed, detail, run_seconds))
+            return outcome
+
+        with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            for outcome in pool.map(build_and_run, builds.values()):
+                for test, passed, detail, _ in outcome:
+                    results[test["name"]] = (passed, detail)
+
+    # Keep the outcomes, so a later report-only pass can show them
+    results_path = os.path.join(args.out, "results.json")
+    if results:
+        with open(results_path, "w", encoding="utf-8") as handle:
+            json.dump(results, handle, indent=1)
+    elif os.path.exists(results_path):
+        with open(results_path, encoding="utf-8") as handle:
+            results = {name: tuple(value) for name, value in json.load(handle).items()}
+
+    # Merge all data and each unit's data
+    data = {}
+    for test in tests:
+        path = os.path.join(args.out, "run", test["name"], "coverage.dat")
+        if os.path.exists(path):
+            data.setdefault(test["unit"], []).append(path)
+    if not data:
+        sys.exit("no coverage data")
+    merged = os.path.join(args.out, "merged")
+    merge(args, [p for paths in data.values() for p in paths], merged)
+    lines, branches = read_info(merged + ".info")
+    exclusions = read_exclusions(args.exclusions)
+    rtl_files = [f for f in expand_list(args.rtl_list) if f.startswith("rtl" + os.sep)]
+
+    report_path = os.path.join(args.out, "report.txt")
+    misses = 0
+    with open(report_path, "w", encoding="utf-8") as handle:
+        handle.write(f"Coverage of the RTL, target {args.target:.0f}% of lines and branches\n")
+        handle.write("\nTests\n")
+        for test in tests:
+            passed, detail = results.get(test["name"], (None, "not run in this pass"))
+            state = "PASS" if passed else ("-" if passed is None else "FAIL")
+            handle.write(f"{state:5} {test['name']:36} {detail}\n")
+            if passed is False:
+                misses += 1
+
+        # Figures of each unit from its own tests
+        compiled = set()
+        for unit in sorted(data):
+            unit_merged = os.path.join(args.out, f"unit_{unit}")
+            merge(args, data[unit], unit_merged)
+            unit_lines, unit_branches = read_info(unit_merged + ".info")
+            unit_files = set()
+            for test in tests:
+                if test["unit"] == unit:
+                    for file_list in test["lists"]:
+                        unit_files.update(f for f in expand_list(file_list)
+                                          if f.startswith("rtl" + os.sep) and f.endswith(".sv"))
+            report_files(handle, f"Unit {unit}", unit_files, unit_lines, unit_branches,
+                         exclusions, args.target, unit_files)
+            compiled.update(unit_files)
+
+        # Every RTL file of the design from all tests
+        misses += report_files(handle, "Design (all tests merged)", rtl_files, lines, branches,
+                               exclusions, args.target, compiled)
+
+        # Cover points of the test plan
+        points = read_points(merged + ".dat")
+        handle.write("\nCover points\n")
+        for name, pattern, description in read_cover_points(args.cover_points):
+            hits = [count for point, count in points.items() if pattern.search(point)]
+            if not hits:
+                state, misses = "ABSENT", misses + 1
+            elif sum(hits) == 0:
+                state, misses = "MISSED", misses + 1
+            else:
+                state = f"{sum(hits)} hits"
+            handle.write(f"{name:34} {state:>12}  {description}\n")
+        handle.write(f"\n{'TARGET MET' if misses == 0 else f'TARGET NOT MET ({misses} misses)'}\n")
+
+    with open(report_path, encoding="utf-8") as handle:
+        print(handle.read(), end="")
+    log(f"report in {report_path}")
+    return 1 if misses else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
