@@ -92,13 +92,13 @@ def main():
     rng = random.Random(args.seed)
     with open(args.table, "a", encoding="utf-8") as handle:
         if handle.tell() == 0:
-            handle.write("id\tunit\tkind\tfile\tline\told\tnew\ttest\n")
+            handle.write("id\tunit\tkind\tfile\tline\told\tnew\ttest\tverdict\n")
         for index, (path, number, line, ops, is_control) in enumerate(picked):
             old_op, new_op = rng.choice(ops)
             new = line.replace(old_op, new_op, 1)
             kind = "control" if is_control else "data"
             handle.write(f"M{existing + index + 1:02d}\t{args.unit}\t{kind}\t{path}\t{number}\t"
-                         f"{line.strip()}\t{new.strip()}\t{args.test}\n")
+                         f"{line.strip()}\t{new.strip()}\t{args.test}\t\n")
     print(f"{args.unit}: {len(picked)} faults appended to {args.table}")
 
 

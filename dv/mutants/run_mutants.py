@@ -82,6 +82,14 @@ def main():
     if args.units:
         wanted = set(args.units.split(","))
         rows = [r for r in rows if r["unit"] in wanted]
+    settled = [r for r in rows if r.get("verdict")]
+    rows = [r for r in rows if not r.get("verdict")]
+    for row in settled:
+        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} not run, {row['verdict']}")
+    waived = sum(1 for r in settled if r["verdict"].startswith("waived"))
+    if waived > 2:
+        print(f"{waived} mutants waived, more than the two allowed")
+        return 1
     print(f"running {len(rows)} mutants", flush=True)
     killed = survived = other = 0
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
