@@ -253,7 +253,7 @@ three-sample delay of the pipelined integrators) and 15 *R* for the FIR. *R*
 is the value in effect at sample *t*.
 
 The output for sample *t* is delivered while sample *t* + 32 is processed. In
-cycles, ``dec_valid_o`` for slot *s* is high exactly 8 + (*s* mod 16) cycles
+cycles, ``dec_valid_o`` for slot *s* is high exactly 9 + (*s* mod 16) cycles
 after the ``frame_valid_i`` cycle of sample *t* + 32. Outputs therefore leave
 in order of *t*, at most one per lane per cycle, and an output waits for
 sample *t* + 32 when the stream pauses. Lane 0 carries slots 0 to 15 and lane

@@ -302,10 +302,10 @@ Job time
 
 Times are counted from the cycle in which the job handshake completes to the
 first cycle in which the result is valid on its stream. A job without
-correlation takes 3 cycles. A correlated job takes *W* + 16 *M* + 181 cycles
+correlation takes 3 cycles. A correlated job takes *W* + 16 *M* + 187 cycles
 when ``rd_ready_i`` stays high and read data returns 2 cycles after the
 request, as from the window memory. Every cycle in which it holds back a
-pending read adds one. With 64 offsets that is 1,365 cycles, so up to 683
+pending read adds one. With 64 offsets that is 1,371 cycles, so up to 677
 cycles of read stalls fit in the 2,048-cycle budget. Waiting for a full
 result register adds its wait.
 

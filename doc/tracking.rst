@@ -333,8 +333,9 @@ threshold.
    * - ``channel``
      - *c*
    * - ``lock_state``
-     - Lock state after the update, ``LOCK_ACQUIRING`` for a channel that
-       is not running
+     - Lock state after the lock and miss step, ``LOCK_ACQUIRING`` for a
+       channel that is not running. A hand-off taken by the next-window step
+       shows first in the record of the window it opens.
    * - ``miss_reason``
      - ``MISS_NONE`` if *m*. Otherwise by ``status``: ``CORR_OK`` gives
        ``MISS_LOW_CN0`` (``MISS_ACQUIRING`` while acquiring), ``CORR_EDGE``
@@ -466,9 +467,9 @@ latency is fixed:
    * - ``cfg_epoch_valid_o``
      - 1
    * - Record and loss-of-lock pulse
-     - 19
+     - 23
    * - Window (queued), NCO update, acquisition window, ack, abort
-     - 53, plus 52 for each further propagation
+     - 67, plus 66 for each further propagation
 
 Records leave in the order the results were taken. The other outputs of
 different channels can leave in another order than their inputs, because a

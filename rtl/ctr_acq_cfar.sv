@@ -208,12 +208,27 @@ module ctr_acq_cfar
     end
   end
 
+  // Add 40-bit words in two halves, the upper half chosen by the lower carry
+  localparam int unsigned PREFIX_LOW_W = PREFIX_W / 2;
+
+  function automatic logic [PREFIX_W-1:0] add_split(logic [PREFIX_W-1:0] a, logic [PREFIX_W-1:0] b,
+                                                    logic carry);
+    logic [PREFIX_LOW_W:0] low;
+    logic [PREFIX_W-PREFIX_LOW_W-1:0] high_zero;
+    logic [PREFIX_W-PREFIX_LOW_W-1:0] high_one;
+    low = {1'b0, a[PREFIX_LOW_W-1:0]} + {1'b0, b[PREFIX_LOW_W-1:0]} + (PREFIX_LOW_W + 1)'(carry);
+    high_zero = a[PREFIX_W-1:PREFIX_LOW_W] + b[PREFIX_W-1:PREFIX_LOW_W];
+    high_one = a[PREFIX_W-1:PREFIX_LOW_W] + b[PREFIX_W-1:PREFIX_LOW_W] + 1'b1;
+    return {low[PREFIX_LOW_W] ? high_one : high_zero, low[PREFIX_LOW_W-1:0]};
+  endfunction
+
   // Accumulate the prefix sums of the row below
   logic [         7:0] test_bin;
   logic [         6:0] test_period;
   logic                prefix_valid;
   logic [PREFIX_W-1:0] prefix_q;
   logic [PREFIX_W-1:0] prefix_base;
+  logic [PREFIX_W-1:0] prefix_sum;
   logic [PREFIX_W-1:0] prefix_next;
   logic [PREFIX_W-1:0] total_q      [2];
 
@@ -230,7 +245,10 @@ module ctr_acq_cfar
   assign test_period  = stage_period_q[S_TEST-1];
   assign prefix_valid = stage_valid_q[S_TEST-1];
   assign prefix_base  = first_bin_q ? '0 : prefix_q;
-  assign prefix_next  = prefix_base + PREFIX_W'(below_q[1]);
+
+  // Add the cell first and clear for the first bin after the add
+  assign prefix_sum   = add_split(prefix_q, PREFIX_W'(below_q[1]), 1'b0);
+  assign prefix_next  = first_bin_q ? PREFIX_W'(below_q[1]) : prefix_sum;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -296,9 +314,9 @@ module ctr_acq_cfar
     right_q <= tap_data[TAP_RIGHT_END] - tap_data[TAP_RIGHT_START];
     left_wrap_q <= wrap_left_q ? total_test : '0;
     right_wrap_q <= wrap_right_q ? total_test : '0;
-    left_sum_q <= left_q + left_wrap_q;
-    right_sum_q <= right_q + right_wrap_q;
-    noise_sum_q <= left_sum_q + right_sum_q;
+    left_sum_q <= add_split(left_q, left_wrap_q, 1'b0);
+    right_sum_q <= add_split(right_q, right_wrap_q, 1'b0);
+    noise_sum_q <= add_split(left_sum_q, right_sum_q, 1'b0);
     mean_q <= CELL_W'(noise_sum_q >> (ref_log2_q + 3'd1));
   end
 

@@ -117,12 +117,26 @@ module ctr_chan_cic
   end
 
   // Add high halves and write the integrators back (stage B)
+  // The sum fans out to every slot's integrators, so the high half is added
+  // in two quarters, the upper quarter chosen by the lower carry.
+  localparam int unsigned QUARTER_W = HALF_W / 2;
+
+  function automatic half_t add_high(half_t a, half_t b, logic carry);
+    logic [QUARTER_W:0] low;
+    logic [HALF_W-QUARTER_W-1:0] high_zero;
+    logic [HALF_W-QUARTER_W-1:0] high_one;
+    low = {1'b0, a[QUARTER_W-1:0]} + {1'b0, b[QUARTER_W-1:0]} + (QUARTER_W + 1)'(carry);
+    high_zero = a[HALF_W-1:QUARTER_W] + b[HALF_W-1:QUARTER_W];
+    high_one = a[HALF_W-1:QUARTER_W] + b[HALF_W-1:QUARTER_W] + 1'b1;
+    return {low[QUARTER_W] ? high_one : high_zero, low[QUARTER_W-1:0]};
+  endfunction
+
   cic_word_t integ_next[PARTS][ORDER];
 
   for (genvar p = 0; p < PARTS; p++) begin : g_part_b
     for (genvar n = 0; n < ORDER; n++) begin : g_order
       assign integ_next[p][n] = {
-        a_old_hi_q[p][n] + a_add_hi_q[p][n] + half_t'(a_low_q[p][n][HALF_W]),
+        add_high(a_old_hi_q[p][n], a_add_hi_q[p][n], a_low_q[p][n][HALF_W]),
         a_low_q[p][n][HALF_W-1:0]
       };
     end
@@ -260,11 +274,11 @@ module ctr_chan_cic
     assign delay_state[s] = delay_q;
   end
 
-  // Take 17 bits at the shift (stage N1)
-  logic               n1_valid_q;
-  logic [        3:0] n1_slot_q;
-  logic [       15:0] n1_gain_q;
-  logic [ROUND_W-1:0] n1_top_q   [PARTS];
+  // Take 17 bits at the shift and round to 16 bits (stage N1)
+  logic                       n1_valid_q;
+  logic        [         3:0] n1_slot_q;
+  logic        [        15:0] n1_gain_q;
+  logic signed [SAMPLE_W-1:0] n1_rounded_q[PARTS];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -296,66 +310,46 @@ module ctr_chan_cic
       end
     end
 
-    always_ff @(posedge clk_i) begin
-      n1_top_q[p] <= top;
-    end
-  end
-
-  // Round to 16 bits (stage N2)
-  logic                       n2_valid_q;
-  logic        [         3:0] n2_slot_q;
-  logic        [        15:0] n2_gain_q;
-  logic signed [SAMPLE_W-1:0] n2_rounded_q[PARTS];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      n2_valid_q <= 1'b0;
-    end else begin
-      n2_valid_q <= n1_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    n2_slot_q <= n1_slot_q;
-    n2_gain_q <= n1_gain_q;
-  end
-
-  for (genvar p = 0; p < PARTS; p++) begin : g_part_n2
     logic signed [ROUND_W-1:0] bumped;
 
-    assign bumped = $signed(n1_top_q[p]) + ROUND_W'(1);
+    assign bumped = $signed(top) + ROUND_W'(1);
 
     always_ff @(posedge clk_i) begin
-      n2_rounded_q[p] <= SAMPLE_W'(bumped >>> 1);
+      n1_rounded_q[p] <= SAMPLE_W'(bumped >>> 1);
     end
   end
 
-  // Scale by the gain word (stage N3)
+  // Scale by the gain word (stages N2 and N3)
+  logic                       n2_valid_q;
+  logic        [         3:0] n2_slot_q;
   logic                       n3_valid_q;
   logic        [         3:0] n3_slot_q;
   logic signed [SCALED_W-1:0] n3_scaled  [PARTS];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      n2_valid_q <= 1'b0;
       n3_valid_q <= 1'b0;
     end else begin
+      n2_valid_q <= n1_valid_q;
       n3_valid_q <= n2_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
+    n2_slot_q <= n1_slot_q;
     n3_slot_q <= n2_slot_q;
   end
 
-  for (genvar p = 0; p < PARTS; p++) begin : g_part_n3
+  for (genvar p = 0; p < PARTS; p++) begin : g_part_n2
     ctr_mult #(
         .A_W    (SAMPLE_W),
         .B_W    (SAMPLE_W),
-        .LATENCY(1)
+        .LATENCY(2)
     ) u_gain_mult (
         .clk_i(clk_i),
-        .a_i  (n2_rounded_q[p]),
-        .b_i  ($signed(n2_gain_q)),
+        .a_i  (n1_rounded_q[p]),
+        .b_i  ($signed(n1_gain_q)),
         .p_o  (n3_scaled[p])
     );
   end

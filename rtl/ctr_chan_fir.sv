@@ -154,17 +154,20 @@ module ctr_chan_fir
     m2_coef_q   <= coef;
   end
 
-  // Weight the sample (stage M2)
+  // Weight the sample (stages M2 and M3)
   logic                        m3_valid_q;
   logic        [          3:0] m3_slot_q;
   logic        [          4:0] m3_tap_q;
+  logic                        m4_valid_q;
+  logic        [          3:0] m4_slot_q;
+  logic        [          4:0] m4_tap_q;
   logic signed [PRODUCT_W-1:0] product_i;
   logic signed [PRODUCT_W-1:0] product_q;
 
   ctr_mult #(
       .A_W    (SAMPLE_W),
       .B_W    (SAMPLE_W),
-      .LATENCY(1)
+      .LATENCY(2)
   ) u_mult_i (
       .clk_i(clk_i),
       .a_i  (m2_term_i_q),
@@ -175,7 +178,7 @@ module ctr_chan_fir
   ctr_mult #(
       .A_W    (SAMPLE_W),
       .B_W    (SAMPLE_W),
-      .LATENCY(1)
+      .LATENCY(2)
   ) u_mult_q (
       .clk_i(clk_i),
       .a_i  (m2_term_q_q),
@@ -186,26 +189,53 @@ module ctr_chan_fir
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       m3_valid_q <= 1'b0;
+      m4_valid_q <= 1'b0;
     end else begin
       m3_valid_q <= m2_valid_q;
+      m4_valid_q <= m3_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     m3_slot_q <= m2_slot_q;
     m3_tap_q  <= m2_tap_q;
+    m4_slot_q <= m3_slot_q;
+    m4_tap_q  <= m3_tap_q;
   end
 
-  // Accumulate (stage M3)
+  // Read the slot's accumulator a stage early
+  // A slot comes round every 16 cycles, so its previous tap was written long
+  // before this read.
+  logic signed [ACC_W-1:0] m4_base_i_q;
+  logic signed [ACC_W-1:0] m4_base_q_q;
+
+  always_ff @(posedge clk_i) begin
+    m4_base_i_q <= (m3_tap_q == 5'd0) ? '0 : acc_i_q[m3_slot_q];
+    m4_base_q_q <= (m3_tap_q == 5'd0) ? '0 : acc_q_q[m3_slot_q];
+  end
+
+  // Accumulate (stage M4)
+  // The sum fans out to every slot's accumulator, so the add is split in
+  // halves, the upper half chosen by the lower carry.
+  function automatic logic [ACC_W-1:0] add_split(logic [ACC_W-1:0] a, logic [ACC_W-1:0] b);
+    logic [  ACC_W/2:0] low;
+    logic [ACC_W/2-1:0] high_zero;
+    logic [ACC_W/2-1:0] high_one;
+    low = {1'b0, a[ACC_W/2-1:0]} + {1'b0, b[ACC_W/2-1:0]};
+    high_zero = a[ACC_W-1:ACC_W/2] + b[ACC_W-1:ACC_W/2];
+    high_one = a[ACC_W-1:ACC_W/2] + b[ACC_W-1:ACC_W/2] + 1'b1;
+    return {low[ACC_W/2] ? high_one : high_zero, low[ACC_W/2-1:0]};
+  endfunction
+
   logic signed [ACC_W-1:0] sum_i;
   logic signed [ACC_W-1:0] sum_q;
 
-  assign sum_i = ((m3_tap_q == 5'd0) ? '0 : acc_i_q[m3_slot_q]) + ACC_W'(product_i);
-  assign sum_q = ((m3_tap_q == 5'd0) ? '0 : acc_q_q[m3_slot_q]) + ACC_W'(product_q);
+  assign sum_i = add_split(m4_base_i_q, ACC_W'(product_i));
+  assign sum_q = add_split(m4_base_q_q, ACC_W'(product_q));
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_acc
     always_ff @(posedge clk_i) begin
-      if (m3_valid_q && m3_slot_q == 4'(s)) begin
+      if (m4_valid_q && m4_slot_q == 4'(s)) begin
         acc_i_q[s] <= sum_i;
         acc_q_q[s] <= sum_q;
       end
@@ -221,12 +251,12 @@ module ctr_chan_fir
     if (!rst_ni) begin
       o0_valid_q <= 1'b0;
     end else begin
-      o0_valid_q <= m3_valid_q && (m3_tap_q == LAST_TAP);
+      o0_valid_q <= m4_valid_q && (m4_tap_q == LAST_TAP);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    o0_slot_q  <= m3_slot_q;
+    o0_slot_q  <= m4_slot_q;
     o0_sum_i_q <= sum_i;
     o0_sum_q_q <= sum_q;
   end

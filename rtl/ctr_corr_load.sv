@@ -31,7 +31,7 @@ module ctr_corr_load
     output iq_t              pair_odd_o
 );
 
-  localparam int unsigned MULT_LATENCY = 1;
+  localparam int unsigned MULT_LATENCY = 2;
   localparam int unsigned PRODUCT_W = 2 * SAMPLE_W;
   localparam int unsigned SUM_W = PRODUCT_W;
   localparam int unsigned ROTATION_SHIFT = 14;

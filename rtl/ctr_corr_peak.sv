@@ -43,7 +43,8 @@ module ctr_corr_peak
     output logic        [  OFFSET_W:0] noise_count_o
 );
 
-  localparam int unsigned MULT_LATENCY = 3;
+  localparam int unsigned MULT_LATENCY = 5;
+  localparam int unsigned PRODUCT_LATENCY = MULT_LATENCY + 1;
   localparam int unsigned OFFSETS = 2 ** OFFSET_W;
   localparam int unsigned NOISE_GAP = 5;
   localparam int unsigned PRODUCT_W = 2 * SEG_W;
@@ -235,7 +236,7 @@ module ctr_corr_peak
   // Sum the powers away from the peak
   logic                       noise_active_q;
   logic                       noise_read_q;
-  logic        [OFFSET_W-1:0] noise_step_q;
+  logic                       noise_take_q;
   logic                       noise_last_q;
   logic        [         1:0] noise_settle_q;
   logic                       noise_done_q;
@@ -244,9 +245,11 @@ module ctr_corr_peak
   logic                       noise_take;
   logic signed [ NOISE_W-1:0] noise_sum;
 
-  assign distance = (noise_step_q > best_step_q) ? noise_step_q - best_step_q :
-                                                   best_step_q - noise_step_q;
-  assign noise_take = noise_read_q && distance >= OFFSET_W'(NOISE_GAP);
+  // Decide at the read whether the offset is far enough from the peak. The
+  // peak is final before the first read, so the decision can lead the data.
+  assign distance = (noise_addr_q > best_step_q) ? noise_addr_q - best_step_q :
+                                                   best_step_q - noise_addr_q;
+  assign noise_take = noise_take_q;
 
   ctr_corr_acc #(
       .IN_W (POWER_W + 1),
@@ -267,14 +270,14 @@ module ctr_corr_peak
       noise_active_q <= 1'b0;
       noise_read_q   <= 1'b0;
       noise_addr_q   <= '0;
-      noise_step_q   <= '0;
+      noise_take_q   <= 1'b0;
       noise_last_q   <= 1'b0;
       noise_settle_q <= '0;
       noise_done_q   <= 1'b0;
       noise_count_q  <= '0;
     end else begin
       noise_read_q   <= noise_active_q;
-      noise_step_q   <= noise_addr_q;
+      noise_take_q   <= noise_active_q && distance >= OFFSET_W'(NOISE_GAP);
       noise_last_q   <= (OFFSET_W + 1)'(noise_addr_q) + 1'b1 == offset_count_i;
       noise_settle_q <= {noise_settle_q[0], noise_read_q && noise_last_q};
       if (job_start_i) begin
@@ -338,8 +341,8 @@ module ctr_corr_peak
   logic signed [PRODUCT_W-1:0] product_qq;
   logic signed [PRODUCT_W-1:0] product_iq;
   logic signed [  PRODUCT_W:0] product_nqi;
-  logic                        product_valid_q[MULT_LATENCY];
-  logic                        product_last_q [MULT_LATENCY];
+  logic                        product_valid_q[PRODUCT_LATENCY];
+  logic                        product_last_q [PRODUCT_LATENCY];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -356,14 +359,29 @@ module ctr_corr_peak
     end
   end
 
+  // Register the pair's operands
+  logic signed [SEG_W-1:0] pair_i_q;
+  logic signed [SEG_W-1:0] pair_q_q;
+  logic signed [  SEG_W:0] pair_nq_q;
+  logic signed [SEG_W-1:0] pair_next_i_q;
+  logic signed [SEG_W-1:0] pair_next_q_q;
+
+  always_ff @(posedge clk_i) begin
+    pair_i_q      <= peak_seg_i_q[pair_index_q];
+    pair_q_q      <= peak_seg_q_q[pair_index_q];
+    pair_nq_q     <= peak_seg_nq_q[pair_index_q];
+    pair_next_i_q <= peak_seg_i_q[pair_index_q+1'b1];
+    pair_next_q_q <= peak_seg_q_q[pair_index_q+1'b1];
+  end
+
   ctr_mult #(
       .A_W    (SEG_W),
       .B_W    (SEG_W),
       .LATENCY(MULT_LATENCY)
   ) u_product_ii (
       .clk_i(clk_i),
-      .a_i  (peak_seg_i_q[pair_index_q]),
-      .b_i  (peak_seg_i_q[pair_index_q+1'b1]),
+      .a_i  (pair_i_q),
+      .b_i  (pair_next_i_q),
       .p_o  (product_ii)
   );
 
@@ -373,8 +391,8 @@ module ctr_corr_peak
       .LATENCY(MULT_LATENCY)
   ) u_product_qq (
       .clk_i(clk_i),
-      .a_i  (peak_seg_q_q[pair_index_q]),
-      .b_i  (peak_seg_q_q[pair_index_q+1'b1]),
+      .a_i  (pair_q_q),
+      .b_i  (pair_next_q_q),
       .p_o  (product_qq)
   );
 
@@ -384,8 +402,8 @@ module ctr_corr_peak
       .LATENCY(MULT_LATENCY)
   ) u_product_iq (
       .clk_i(clk_i),
-      .a_i  (peak_seg_i_q[pair_index_q]),
-      .b_i  (peak_seg_q_q[pair_index_q+1'b1]),
+      .a_i  (pair_i_q),
+      .b_i  (pair_next_q_q),
       .p_o  (product_iq)
   );
 
@@ -395,21 +413,21 @@ module ctr_corr_peak
       .LATENCY(MULT_LATENCY)
   ) u_product_nqi (
       .clk_i(clk_i),
-      .a_i  (peak_seg_nq_q[pair_index_q]),
-      .b_i  (peak_seg_i_q[pair_index_q+1'b1]),
+      .a_i  (pair_nq_q),
+      .b_i  (pair_next_i_q),
       .p_o  (product_nqi)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int unsigned s = 0; s < MULT_LATENCY; s++) begin
+      for (int unsigned s = 0; s < PRODUCT_LATENCY; s++) begin
         product_valid_q[s] <= 1'b0;
         product_last_q[s]  <= 1'b0;
       end
     end else begin
       product_valid_q[0] <= pair_active_q;
       product_last_q[0]  <= pair_active_q && pair_index_q == 4'd14;
-      for (int unsigned s = 1; s < MULT_LATENCY; s++) begin
+      for (int unsigned s = 1; s < PRODUCT_LATENCY; s++) begin
         product_valid_q[s] <= product_valid_q[s-1];
         product_last_q[s]  <= product_last_q[s-1];
       end
@@ -423,7 +441,7 @@ module ctr_corr_peak
   logic        [         1:0] vector_settle_q;
   logic                       vector_done_q;
 
-  assign product_add = product_valid_q[MULT_LATENCY-1];
+  assign product_add = product_valid_q[PRODUCT_LATENCY-1];
 
   ctr_corr_acc #(
       .IN_W (PRODUCT_W + 1),
@@ -458,7 +476,7 @@ module ctr_corr_peak
       vector_settle_q <= '0;
       vector_done_q   <= 1'b0;
     end else begin
-      vector_settle_q <= {vector_settle_q[0], product_add && product_last_q[MULT_LATENCY-1]};
+      vector_settle_q <= {vector_settle_q[0], product_add && product_last_q[PRODUCT_LATENCY-1]};
       if (job_start_i) begin
         vector_done_q <= 1'b0;
       end else if (vector_settle_q[1]) begin

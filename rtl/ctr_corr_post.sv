@@ -470,10 +470,12 @@ module ctr_corr_post
   logic signed [47:0] slip_product;
   logic [ANGLE_W-1:0] final_angle_q;
 
+  // The operands are ready one step before STEP_SLIP, so this multiplier takes
+  // one more stage and its product is still taken at the same step.
   ctr_mult #(
       .A_W    (32),
       .B_W    (16),
-      .LATENCY(MULT_LATENCY)
+      .LATENCY(MULT_LATENCY + 1)
   ) u_slip (
       .clk_i(clk_i),
       .a_i  (resid_q),

@@ -57,7 +57,7 @@ module ctr_dma
   client_t last_grant_q;
   logic fetch_valid_q;
   client_t fetch_client_q;
-  logic [RING_INDEX_W-1:0] fetch_index_q;
+  logic [NUM_CLIENTS-1:0][RING_INDEX_W-1:0] fetch_indexes_q;
   logic aw_pending_q;
   logic w_pending_q;
   client_t burst_client_q;
@@ -65,7 +65,7 @@ module ctr_dma
   logic [BEAT_W-1:0] beat_q;
   logic [RECORD_BEATS-1:0][AXI_DATA_W-1:0] queue_rdata;
   logic [RECORD_BEATS-1:0][AXI_DATA_W-1:0] burst_data_q;
-  logic [AXI_ADDR_W-1:0] ring_offset;
+  logic [NUM_CLIENTS-1:0][AXI_ADDR_W-1:0] ring_addr;
   logic aw_done;
   logic ready_q;
 
@@ -139,10 +139,50 @@ module ctr_dma
     );
   end
 
-  // Offset of the record in its ring
-  assign ring_offset = AXI_ADDR_W'(
-      (fetch_index_q & RING_INDEX_W'((32'(1) << ring_cfg_i[fetch_client_q].size_log2) - 1)))
-      << RECORD_SHIFT;
+  // Register the ring bases and the index masks of the ring sizes
+  // They follow a write one cycle late. Base and size are written only while
+  // the ring is idle, and a ring issues its first burst at least two cycles
+  // after it is enabled, so no burst sees a stale value.
+  logic [NUM_CLIENTS-1:0][RING_INDEX_W-1:0] ring_mask_q;
+  logic [NUM_CLIENTS-1:0][  AXI_ADDR_W-1:0] ring_base_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_mask_q <= '0;
+      ring_base_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CLIENTS; c++) begin
+        ring_mask_q[c] <= RING_INDEX_W'((32'(1) << ring_cfg_i[c].size_log2) - 1);
+        ring_base_q[c] <= ring_cfg_i[c].base;
+      end
+    end
+  end
+
+  // Address the next record of every ring, then take the granted one
+  // A one-hot pick keeps synthesis from sharing one adder behind a client
+  // multiplexer, which puts the select fan-out in front of the 40-bit add.
+  logic [NUM_CLIENTS-1:0] fetch_pick_q;
+  logic [ AXI_ADDR_W-1:0] fetch_addr;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_pick_q <= '0;
+    end else if (select) begin
+      fetch_pick_q <= NUM_CLIENTS'(1) << grant;
+    end
+  end
+
+  always_comb begin
+    fetch_addr = '0;
+    for (int c = 0; c < NUM_CLIENTS; c++) begin
+      fetch_addr = fetch_addr | (ring_addr[c] & {AXI_ADDR_W{fetch_pick_q[c]}});
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CLIENTS; c++) begin : g_addr
+    assign ring_addr[c] = ring_base_q[c] +
+        (AXI_ADDR_W'(fetch_indexes_q[c] & ring_mask_q[c]) << RECORD_SHIFT);
+  end
 
   assign aw_done = m_axi_awvalid_o && m_axi_awready_i;
 
@@ -152,7 +192,6 @@ module ctr_dma
       last_grant_q <= client_t'(NUM_CLIENTS - 1);
       fetch_valid_q <= 1'b0;
       fetch_client_q <= '0;
-      fetch_index_q <= '0;
       aw_pending_q <= 1'b0;
       w_pending_q <= 1'b0;
       burst_client_q <= '0;
@@ -165,14 +204,13 @@ module ctr_dma
       if (select) begin
         last_grant_q   <= grant;
         fetch_client_q <= grant;
-        fetch_index_q  <= issue_index[grant];
       end
 
       if (fetch_valid_q) begin
         aw_pending_q <= 1'b1;
         w_pending_q <= 1'b1;
         burst_client_q <= fetch_client_q;
-        burst_addr_q <= ring_cfg_i[fetch_client_q].base + ring_offset;
+        burst_addr_q <= fetch_addr;
         beat_q <= '0;
       end else begin
         if (aw_done) begin
@@ -186,6 +224,11 @@ module ctr_dma
         end
       end
     end
+  end
+
+  // Register every ring's next index, so the late grant picks it a cycle later
+  always_ff @(posedge clk_i) begin
+    fetch_indexes_q <= issue_index;
   end
 
   // Hold the record beats

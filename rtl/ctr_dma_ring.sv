@@ -38,6 +38,7 @@ module ctr_dma_ring
   logic [OUTSTANDING_W-1:0] outstanding_q;
   logic [31:0] head_q;
   logic [31:0] reserved_q;
+  logic accept_q;
   logic [31:0] drops_q;
   logic [31:0] errors_q;
   logic stopped_q;
@@ -53,9 +54,11 @@ module ctr_dma_ring
   logic [5:0] drop_add;
 
   // Occupancy counting queued and outstanding records
+  // An accepted record is added to reserved_q a cycle later through accept_q,
+  // so no increment follows the late accept decision. Their sum is the count.
   // The true occupancy never exceeds the ring size plus the queue and the
   // outstanding bursts, so the low bits of the counters give it exactly.
-  assign occupancy = reserved_q[OCCUPANCY_W-1:0] - tail_i[OCCUPANCY_W-1:0];
+  assign occupancy = reserved_q[OCCUPANCY_W-1:0] + OCCUPANCY_W'(accept_q) - tail_i[OCCUPANCY_W-1:0];
   assign ring_size = OCCUPANCY_W'(1) << size_log2_i;
   assign ring_full = (occupancy >= ring_size) && !enable_rise;
 
@@ -103,27 +106,35 @@ module ctr_dma_ring
   end
 
   // Track bursts and ring pointers
+  // Synthesis folds a conditional increment into a carry chain that starts at
+  // the late condition, so the 32-bit counters step in two 16-bit halves.
+  function automatic logic [31:0] step_count(logic [31:0] value, logic step);
+    logic [15:0] low;
+    logic [15:0] high;
+    low  = value[15:0] + 16'(step);
+    high = value[31:16] + 16'(step && value[15:0] == 16'hFFFF);
+    return {high, low};
+  endfunction
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       outstanding_q <= '0;
       head_q <= '0;
       reserved_q <= '0;
+      accept_q <= 1'b0;
       stopped_q <= 1'b0;
       enable_q <= 1'b0;
     end else begin
       enable_q <= enable_i;
       outstanding_q <= outstanding_q + OUTSTANDING_W'(issue_i) - OUTSTANDING_W'(response_i);
+      accept_q <= accept_o;
       if (enable_rise) begin
         head_q <= '0;
-        reserved_q <= 32'(accept_o);
+        reserved_q <= '0;
         stopped_q <= 1'b0;
       end else begin
-        if (response_i && !response_error_i && !stopped_q) begin
-          head_q <= head_q + 1'b1;
-        end
-        if (accept_o) begin
-          reserved_q <= reserved_q + 1'b1;
-        end
+        head_q <= step_count(head_q, response_i && !response_error_i && !stopped_q);
+        reserved_q <= reserved_q + 32'(accept_q);
         if (error_now) begin
           stopped_q <= 1'b1;
         end
@@ -132,15 +143,19 @@ module ctr_dma_ring
   end
 
   // Count drops and bus errors
+  // The drops of a cycle are registered before they are added, so the count
+  // follows one cycle late and the occupancy compare stays out of the 32-bit add.
+  logic [5:0] drop_add_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      drops_q  <= '0;
-      errors_q <= '0;
+      drop_add_q <= '0;
+      drops_q    <= '0;
+      errors_q   <= '0;
     end else begin
-      drops_q <= drops_q + 32'(drop_add);
-      if (response_i && response_error_i) begin
-        errors_q <= errors_q + 1'b1;
-      end
+      drop_add_q <= drop_add;
+      drops_q    <= drops_q + 32'(drop_add_q);
+      errors_q   <= step_count(errors_q, response_i && response_error_i);
     end
   end
 
@@ -167,7 +182,7 @@ module ctr_dma_ring
               enable_i && enable_q && !stopped_q |-> (head_q - tail_i) <= (32'(1) << size_log2_i))
   `CTR_ASSERT(
       ReservedCoversHead,
-      enable_i && enable_q && !stopped_q |-> reserved_q - head_q == 32'(queued_q) + 32'(outstanding_q))
+      enable_i && enable_q && !stopped_q |-> reserved_q + 32'(accept_q) - head_q == 32'(queued_q) + 32'(outstanding_q))
   `CTR_ASSERT_KNOWN(StatusKnown, status_o)
   // verilator lint_on SYNCASYNCNET
 

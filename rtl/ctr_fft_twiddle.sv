@@ -17,7 +17,7 @@ module ctr_fft_twiddle #(
 
   localparam int unsigned TWIDDLE_W = 16;
   localparam int unsigned TWIDDLE_FRAC = 14;
-  localparam int unsigned MULT_LATENCY = 2;
+  localparam int unsigned MULT_LATENCY = 4;
   localparam int unsigned PRODUCT_W = IN_W + TWIDDLE_W;
   localparam int unsigned SUM_W = PRODUCT_W + 1;
   localparam int unsigned OUT_W = IN_W + 1;
@@ -74,17 +74,21 @@ module ctr_fft_twiddle #(
     endcase
   end
 
-  // Register operands and twiddle
-  logic signed [IN_W-1:0] re_q;
-  logic signed [IN_W-1:0] im_q;
-  logic signed [TWIDDLE_W-1:0] cos_q;
-  logic signed [TWIDDLE_W-1:0] sin_q;
+  // Register operands and twiddle, one copy for each multiplier
+  // Each operand bit feeds dozens of partial-product gates, so the copies keep
+  // the fan-out of one register to a single multiplier.
+  logic signed [IN_W-1:0] re_q[2];
+  logic signed [IN_W-1:0] im_q[2];
+  logic signed [TWIDDLE_W-1:0] cos_q[2];
+  logic signed [TWIDDLE_W-1:0] sin_q[2];
 
   always_ff @(posedge clk_i) begin
-    re_q  <= re_i;
-    im_q  <= im_i;
-    cos_q <= cos_value;
-    sin_q <= sin_value;
+    for (int k = 0; k < 2; k++) begin
+      re_q[k]  <= re_i;
+      im_q[k]  <= im_i;
+      cos_q[k] <= cos_value;
+      sin_q[k] <= sin_value;
+    end
   end
 
   // Multiply by the twiddle
@@ -99,8 +103,8 @@ module ctr_fft_twiddle #(
       .LATENCY(MULT_LATENCY)
   ) u_re_cos (
       .clk_i(clk_i),
-      .a_i  (re_q),
-      .b_i  (cos_q),
+      .a_i  (re_q[0]),
+      .b_i  (cos_q[0]),
       .p_o  (re_cos)
   );
 
@@ -110,8 +114,8 @@ module ctr_fft_twiddle #(
       .LATENCY(MULT_LATENCY)
   ) u_im_sin (
       .clk_i(clk_i),
-      .a_i  (im_q),
-      .b_i  (sin_q),
+      .a_i  (im_q[0]),
+      .b_i  (sin_q[0]),
       .p_o  (im_sin)
   );
 
@@ -121,8 +125,8 @@ module ctr_fft_twiddle #(
       .LATENCY(MULT_LATENCY)
   ) u_re_sin (
       .clk_i(clk_i),
-      .a_i  (re_q),
-      .b_i  (sin_q),
+      .a_i  (re_q[1]),
+      .b_i  (sin_q[1]),
       .p_o  (re_sin)
   );
 
@@ -132,8 +136,8 @@ module ctr_fft_twiddle #(
       .LATENCY(MULT_LATENCY)
   ) u_im_cos (
       .clk_i(clk_i),
-      .a_i  (im_q),
-      .b_i  (cos_q),
+      .a_i  (im_q[1]),
+      .b_i  (cos_q[1]),
       .p_o  (im_cos)
   );
 

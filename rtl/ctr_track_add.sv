@@ -22,9 +22,19 @@ module ctr_track_add #(
   logic [HIGH_W-1:0] b_high_q;
   logic [WIDTH-1:0]  sum_q;
 
-  // Add the low words
+  // Add the low words, the upper half chosen by the carry of the lower half
+  localparam int unsigned HALF_W = LOW_W / 2;
+
+  logic [HALF_W:0] quarter;
+  logic [HALF_W:0] half_zero;
+  logic [HALF_W:0] half_one;
+
+  assign quarter   = {1'b0, a_i[HALF_W-1:0]} + {1'b0, b_i[HALF_W-1:0]} + {{HALF_W{1'b0}}, carry_i};
+  assign half_zero = {1'b0, a_i[LOW_W-1:HALF_W]} + {1'b0, b_i[LOW_W-1:HALF_W]};
+  assign half_one  = {1'b0, a_i[LOW_W-1:HALF_W]} + {1'b0, b_i[LOW_W-1:HALF_W]} + 1'b1;
+
   always_ff @(posedge clk_i) begin
-    low_q    <= {1'b0, a_i[LOW_W-1:0]} + {1'b0, b_i[LOW_W-1:0]} + {{LOW_W{1'b0}}, carry_i};
+    low_q    <= {quarter[HALF_W] ? half_one : half_zero, quarter[HALF_W-1:0]};
     a_high_q <= a_i[WIDTH-1:LOW_W];
     b_high_q <= b_i[WIDTH-1:LOW_W];
   end

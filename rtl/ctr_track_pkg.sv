@@ -20,11 +20,20 @@ package ctr_track_pkg;
 
   typedef logic signed [FREQ_W-1:0] freq_t;
 
-  // Multiplier latency for ctr_mult, one stage per partial product level
+  // Digits of a ctr_mult operand, the top digit one bit wider
+  function automatic int unsigned mult_digits(int unsigned width, int unsigned digit_w);
+    return (width <= digit_w + 1) ? 1 : (width + digit_w - 2) / digit_w;
+  endfunction
+
+  // Shortest ctr_mult latency with 16x8 digit products and 32-bit carry segments
   function automatic int unsigned mult_latency(int unsigned a_w, int unsigned b_w);
+    int unsigned wide;
+    int unsigned narrow;
     int unsigned parts;
-    parts = ((a_w + 15) / 16) * ((b_w + 15) / 16);
-    return 1 + $clog2(parts);
+    wide   = (a_w > b_w) ? a_w : b_w;
+    narrow = (a_w > b_w) ? b_w : a_w;
+    parts  = mult_digits(wide, 16) * mult_digits(narrow, 8);
+    return $clog2(parts) + (a_w + b_w + 31) / 32;
   endfunction
 
   // Latency of ctr_track_add

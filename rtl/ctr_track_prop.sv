@@ -29,7 +29,7 @@ module ctr_track_prop
   localparam int unsigned L_THIRD = mult_latency(32, 17);
   localparam int unsigned L_FS = mult_latency(FREQ_W, STEP_W);
   localparam int unsigned L_SPAN = mult_latency(8, 10) + 1;
-  localparam int unsigned L_ADV = mult_latency(34, STEP_W);
+  localparam int unsigned L_ADV = mult_latency(34, STEP_W) + 1;
   localparam int unsigned L_CUBE = mult_latency(34, SQUARE_W) + 1;
   localparam int unsigned L_DELAY = mult_latency(52, 32);
   localparam int unsigned L_SLOPE = mult_latency(32, 32) + 1;
