@@ -1,0 +1,1 @@
+# Cetara-NAV reference model

@@ -1,0 +1,357 @@
+# Directed case writer
+
+import argparse
+import json
+import os
+import sys
+import time as clock
+
+import numpy as np
+from scipy.optimize import brentq
+
+from . import regs
+from .constants import SAMPLE_RATE, hz_per_s_to_rate_word, hz_to_freq_word
+from .dma import CaseHazard, run_rings
+from .fixed import ChipModel
+from .scenario import (BurstSource, LinearTrajectory, OrbitTrajectory, Orbit, Receiver, Scenario,
+                       overhead_orbit, pack_stream, quantize)
+
+CASE_DIR = os.path.join(os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))),
+                        "tests", "cases")
+SETTLE_READS = 24
+ENABLE_GAP_AFTER = 128
+CLOSE_HAZARD = 320
+
+REGISTER_NAMES = {
+    "CTRL": regs.CH_CTRL, "PREAMBLE_LO": regs.CH_PREAMBLE_LO, "PREAMBLE_HI": regs.CH_PREAMBLE_HI,
+    "FORMAT": regs.CH_FORMAT, "PERIOD": regs.CH_PERIOD, "START_LO": regs.CH_START_LO,
+    "START_HI": regs.CH_START_HI, "CENTRE_FREQ": regs.CH_CENTRE_FREQ, "CENTRE_RATE": regs.CH_CENTRE_RATE,
+    "ACQ": regs.CH_ACQ, "CFAR_THRESHOLD": regs.CH_CFAR_THRESHOLD, "LOCK": regs.CH_LOCK,
+    "GAIN_TIME": regs.CH_GAIN_TIME, "GAIN_FREQ": regs.CH_GAIN_FREQ, "GAIN_RATE": regs.CH_GAIN_RATE,
+}
+
+
+def number(value):
+    if isinstance(value, str):
+        return int(value, 0)
+    return value
+
+
+def load_case(name):
+    path = name if name.endswith(".json") else os.path.join(CASE_DIR, name + ".json")
+    with open(path, encoding="utf-8") as handle:
+        return json.load(handle)
+
+
+def build_trajectory(spec, carrier_hz):
+    kind = spec.get("kind", "linear")
+    if kind == "linear":
+        return LinearTrajectory(
+            carrier_hz, spec.get("doppler_hz", 0.0), spec.get("rate_hz_s", 0.0), spec.get("accel_hz_s2", 0.0),
+            reference_time=spec.get("reference_sample", 0) / SAMPLE_RATE, delay_s=spec.get("delay_s", 0.0),
+            phase_cycles=spec.get("phase_cycles", 0.0), code_doppler=spec.get("code_doppler", True))
+    if kind == "orbit":
+        receiver = Receiver(spec["latitude_deg"], spec["longitude_deg"], spec.get("height_m", 0.0),
+                            spec.get("rotating", True))
+        if "closest_sample" in spec:
+            orbit = overhead_orbit(receiver, spec["altitude_m"], spec["inclination_deg"],
+                                   spec["closest_sample"] / SAMPLE_RATE + spec.get("closest_offset_s", 0.0),
+                                   spec.get("cross_track_deg", 0.0))
+            if spec.get("zero_doppler", False):
+                shift_to_zero_doppler(orbit, receiver, carrier_hz, spec["closest_sample"] / SAMPLE_RATE)
+        else:
+            orbit = Orbit(spec["altitude_m"], spec["inclination_deg"], spec.get("raan_deg", 0.0),
+                          spec.get("latitude_arg_deg", 0.0))
+        return OrbitTrajectory(orbit, receiver, carrier_hz, spec.get("phase_cycles", 0.0))
+    raise ValueError(f"unknown trajectory kind {kind}")
+
+
+def shift_to_zero_doppler(orbit, receiver, carrier_hz, when):
+    """Move the satellite along its orbit so that the Doppler crosses zero at time when."""
+    trajectory = OrbitTrajectory(orbit, receiver, carrier_hz)
+    for _ in range(6):
+        crossing = brentq(lambda t: float(trajectory.doppler(t)), when - 120.0, when + 120.0, xtol=1e-12)
+        orbit.latitude_arg_deg += np.degrees(orbit.mean_motion * (crossing - when))
+
+
+def build_sources(case):
+    carrier = case.get("carrier_hz", 1_600_000_000)
+    sources = {}
+    for index, spec in enumerate(case.get("sources", [])):
+        trajectory = build_trajectory(spec.get("trajectory", {}), carrier)
+        sources[spec["name"]] = BurstSource(
+            trajectory=trajectory, preamble=number(spec["preamble"]), preamble_len=spec["preamble_len"],
+            decim=spec["decim"], period=spec["period"], first_arrival=spec["first_arrival"],
+            payload_symbols=spec.get("payload_symbols", 32), amplitude=spec.get("amplitude", 1.0),
+            bursts=spec.get("bursts", 0), seed=case.get("seed", 1) * 100 + index,
+            arrivals=spec.get("arrivals", []), missing=spec.get("missing", []))
+    return sources
+
+
+class Script:
+    """Script commands in sample order, with APB writes kept for the model."""
+
+    def __init__(self):
+        self.lines = []
+        self.writes = []
+        self.settled = set()
+
+    def add(self, index, text):
+        self.lines.append((index, len(self.lines), text, None))
+
+    def write(self, index, addr, data, prot):
+        self.writes.append((index, addr, data & 0xFFFFFFFF, prot))
+        self.lines.append((index, len(self.lines), None, len(self.writes) - 1))
+
+    def read(self, index, addr, prot):
+        self.writes.append((index, addr, None, prot))
+        self.lines.append((index, len(self.lines), None, len(self.writes) - 1))
+
+    def render(self, outcomes):
+        rendered = []
+        for index, order, text, write in sorted(self.lines, key=lambda item: (item[0], item[1])):
+            if write is not None:
+                _, addr, data, prot = self.writes[write]
+                outcome = outcomes.get(write)
+                if data is None and outcome is None:
+                    text = f"RE {addr:x} {prot}"
+                elif data is None:
+                    value, mask = outcome
+                    text = f"R {addr:x} {value & mask:x} {mask:x} {prot}"
+                else:
+                    command = "W" if outcome else "WE"
+                    text = f"{command} {addr:x} {data:x} {prot}"
+            rendered.append(f"{index} {text}")
+        return rendered
+
+
+def channel_config(case, spec, sources):
+    source = sources.get(spec.get("source"))
+    cfg = regs.ChannelConfig()
+    cfg.preamble = number(spec.get("preamble", source.preamble if source else 0))
+    cfg.preamble_len = spec.get("preamble_len", source.preamble_len if source else 32)
+    cfg.decim = spec.get("decim", source.decim if source else 64)
+    cfg.offsets = spec.get("offsets", 16)
+    cfg.period = spec.get("period", source.period if source else 30000)
+    enable_at = spec.get("enable_at", 16)
+
+    # Predict the first burst after the channel can open a window
+    if "start" in spec:
+        cfg.start = number(spec["start"])
+        doppler, rate = spec.get("doppler_hz", 0.0), spec.get("rate_hz_s", 0.0)
+    else:
+        truth = source.truth(64)
+        earliest = enable_at + 64 + 20 * cfg.decim + cfg.offsets // 2 * cfg.decim + spec.get("skip_samples", 0)
+        pick = int(np.nonzero(truth["arrival"] >= earliest)[0][0])
+        cfg.start = int(round(truth["arrival"][pick])) + spec.get("start_error", 0)
+        doppler = truth["doppler"][pick] + spec.get("doppler_error_hz", 0.0)
+        rate = truth["rate"][pick] + spec.get("rate_error_hz_s", 0.0)
+    cfg.centre_freq = hz_to_freq_word(doppler)
+    cfg.centre_rate = hz_per_s_to_rate_word(rate)
+    acq = spec.get("acq", {})
+    cfg.bursts = acq.get("bursts", 1)
+    cfg.hypotheses = acq.get("hypotheses", 1)
+    cfg.verify_count = acq.get("verify", 2)
+    cfg.cfar_guard = acq.get("cfar_guard", 2)
+    cfg.cfar_ref_log2 = acq.get("cfar_ref_log2", 3)
+    cfg.cfar_threshold = acq.get("cfar_threshold", 6 * 4096)
+    cfg.lock_threshold = int(round(spec.get("lock_threshold_db", 30.0) * 256))
+    cfg.miss_limit = spec.get("miss_limit", 3)
+    gains = spec.get("gains", {})
+    cfg.gain_time = gains.get("time", 32768)
+    cfg.gain_freq = gains.get("freq", 32768)
+    cfg.gain_rate = gains.get("rate", min(65535, (1 << 34) // (256 * cfg.period)))
+    return cfg
+
+
+def settle_stream(script, index):
+    """Let the previous sample reach the channelizer before a timing-sensitive write.
+
+    The reads of ID take more than one sample period, so present time is index - 1
+    when the write lands. A GAP would not help here, because it delays only the
+    next sample and not the commands.
+    """
+    if index in script.settled:
+        return
+    script.settled.add(index)
+    for _ in range(SETTLE_READS):
+        script.read(index, regs.ID, regs.PROT_PRIVILEGED)
+
+
+def build_script(case, sources, combine):
+    script = Script()
+    mgmt = regs.PROT_PRIVILEGED
+    user = regs.PROT_USER
+
+    # Set up the management page
+    script.write(0, regs.CARRIER_FREQ, case.get("carrier_hz", 1_600_000_000), mgmt)
+    for client, value in enumerate(case.get("buf_quota", [])):
+        script.write(0, regs.buf_quota(client), value, mgmt)
+    for client, value in enumerate(case.get("slot_quota", [])):
+        script.write(0, regs.slot_quota(client), value, mgmt)
+    for ring in case.get("rings", []):
+        client = ring["client"]
+        base = number(ring.get("base", 0x1000_0000 * (client + 1)))
+        script.write(0, regs.ring_base_lo(client), base & 0xFFFFFFFF, mgmt)
+        script.write(0, regs.ring_base_hi(client), base >> 32, mgmt)
+        script.write(0, regs.ring_size(client), ring.get("size_log2", 4), mgmt)
+    for spec in case.get("channels", []):
+        script.write(0, regs.owner(spec["channel"]), spec.get("client", 0), mgmt)
+
+    # Enable rings and configure channels
+    for ring in case.get("rings", []):
+        if ring.get("enable", True):
+            script.write(0, regs.client_page(ring["client"]) + regs.RING_CTRL, 1, user)
+    for spec in case.get("channels", []):
+        client, channel = spec.get("client", 0), spec["channel"]
+        cfg = channel_config(case, spec, sources)
+        for offset, value in cfg.register_values():
+            script.write(0, regs.channel_reg(client, channel, offset), value, user)
+        enable_at = spec.get("enable_at", 16)
+        ctrl = 1 | (2 if spec.get("warm", True) else 0)
+        settle_stream(script, enable_at)
+        script.write(enable_at, regs.channel_reg(client, channel, regs.CH_CTRL), ctrl, user)
+        script.add(enable_at, f"GAP {ENABLE_GAP_AFTER}")
+
+    # Events
+    for event in case.get("events", []):
+        at = event["at"]
+        kind = event["kind"]
+        if kind == "channel":
+            client = event.get("client", 0)
+            offset = REGISTER_NAMES[event["reg"]]
+            if offset == regs.CH_CTRL:
+                settle_stream(script, at)
+            script.write(at, regs.channel_reg(client, event["channel"], offset), number(event["value"]), user)
+            if offset == regs.CH_CTRL:
+                script.add(at, f"GAP {ENABLE_GAP_AFTER}")
+        elif kind == "client":
+            offset = {"RING_TAIL": regs.RING_TAIL, "RING_CTRL": regs.RING_CTRL}[event["reg"]]
+            script.write(at, regs.client_page(event["client"]) + offset, number(event["value"]), user)
+        elif kind == "mgmt":
+            script.write(at, number(event["addr"]), number(event["value"]), mgmt)
+        elif kind == "read_status":
+            script.read(at, regs.channel_reg(event.get("client", 0), event["channel"], regs.CH_STATUS), user)
+        elif kind == "read_acq":
+            page = regs.client_page(event["client"])
+            for offset in [regs.ACQ_STATUS, regs.ACQ_HANDOFF_SEQ] + [f(k) for k in range(8)
+                                                                     for f in (regs.peak_pos, regs.peak_value)]:
+                script.read(at, page + offset, user)
+        elif kind == "read":
+            script.read(at, number(event["addr"]), event.get("prot", mgmt if number(event["addr"]) < 0x1000 else user))
+        elif kind == "raw":
+            script.add(at, event["text"])
+        else:
+            raise ValueError(f"unknown event kind {kind}")
+
+    # Bus settings
+    for axi in case.get("axi", []):
+        script.add(0, f"AXI {axi['client']} {axi.get('b_latency', 8)} {axi.get('aw_stall_max', 0)} "
+                      f"{axi.get('w_stall_max', 0)}")
+    for error in case.get("bus_errors", []):
+        script.add(0, f"BERR {error['client']} {error['burst']}")
+    for gap in case.get("gaps", []):
+        script.add(gap["at"], f"GAP {gap['cycles']}")
+    return script
+
+
+def render_samples(case, sources):
+    noise = case.get("noise", {})
+    scenario = Scenario(list(sources.values()), case["samples"], cn0_dbhz=noise.get("cn0_dbhz"),
+                        noise_lsb=noise.get("noise_lsb", 128.0), signal_lsb=noise.get("signal_lsb", 512.0),
+                        seed=case.get("seed", 1))
+    return quantize(scenario.render())
+
+
+def check_stream_end(model, samples):
+    """A window closing near the end of the stream may or may not leave before the stream stops."""
+    for channel, window in model.windows.items():
+        close = window.close_time
+        if close is not None and 0 <= samples - close < CLOSE_HAZARD:
+            raise CaseHazard(f"window {window.close.seq} of channel {channel} closes at {close}, "
+                             f"too near the end of the stream")
+    for record in model.records:
+        if 0 <= samples - record.close_time < CLOSE_HAZARD:
+            raise CaseHazard(f"record of channel {record.channel} closes at {record.close_time}, "
+                             f"too near the end of the stream")
+
+
+def run_case(case, build="default", log=print):
+    combine = build == "default"
+    carrier_phase = build == "default"
+    sources = build_sources(case)
+    started = clock.time()
+    i, q = render_samples(case, sources)
+    log(f"case: {len(i)} samples rendered in {clock.time() - started:.1f} s, peak |I| {int(np.abs(i).max())}")
+
+    script = build_script(case, sources, combine)
+    model = ChipModel(i, q, combine=combine, carrier_phase=carrier_phase,
+                      handoff_seq={int(k): v for k, v in case.get("handoff_seq", {}).items()})
+    started = clock.time()
+    outcomes = model.run(script.writes, case["samples"])
+    log(f"case: model ran in {clock.time() - started:.1f} s, {len(model.records)} records")
+    check_stream_end(model, case["samples"])
+
+    # Replay the rings
+    rings, ring_outcomes = run_rings(model.records, [event for _, event in model.ring_events],
+                                     [(e["client"], e["burst"]) for e in case.get("bus_errors", [])])
+    for index, event in model.ring_events:
+        outcomes[index] = ring_outcomes.get(id(event), False)
+
+    # Acquisition register checks
+    for report in model.reports:
+        log(f"case: acquisition of channel {report.channel}: found {report.found}, "
+            f"hand-off window {report.handoff_seq}, {len(report.peaks)} peaks")
+
+    script.add(case["samples"], f"END {case.get('drain', 8192)}")
+    return {
+        "samples": pack_stream(i, q),
+        "script": script.render(outcomes),
+        "rings": rings,
+        "model": model,
+        "masks": case.get("masks"),
+    }
+
+
+def write_outputs(result, out_dir):
+    os.makedirs(out_dir, exist_ok=True)
+    with open(os.path.join(out_dir, "samples.hex"), "w", encoding="ascii") as handle:
+        handle.write("\n".join(f"{word:08x}" for word in result["samples"]))
+        handle.write("\n")
+    with open(os.path.join(out_dir, "script.txt"), "w", encoding="ascii") as handle:
+        handle.write("\n".join(result["script"]) + "\n")
+    with open(os.path.join(out_dir, "expected.txt"), "w", encoding="ascii") as handle:
+        masks = result.get("masks")
+        if masks:
+            handle.write("MASK " + " ".join(f"{number(word):016x}" for word in masks["words"]) + "\n")
+        for ring in result["rings"].rings:
+            for index, record in ring.written:
+                words = " ".join(f"{word:016x}" for word in record.words())
+                handle.write(f"REC {ring.client} {index} {words}\n")
+        for ring in result["rings"].rings:
+            handle.write(f"HEAD {ring.client} {ring.head}\n")
+            handle.write(f"DROPS {ring.client} {ring.drops}\n")
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Write the stimulus and expected records of a directed case.")
+    parser.add_argument("--case", required=True, help="case name in dv/tests/cases, or a JSON path")
+    parser.add_argument("--out", required=True, help="output directory")
+    parser.add_argument("--build", choices=("default", "reduced"), default="default",
+                        help="reduced is COMBINE_EN=0 CARRIER_PHASE_EN=0")
+    args = parser.parse_args(argv)
+    case = load_case(args.case)
+    print(f"case {args.case}: {case.get('title', '')} ({args.build} build)")
+    try:
+        result = run_case(case, args.build)
+    except CaseHazard as hazard:
+        print(f"case {args.case}: FAILED, the case is not predictable: {hazard}")
+        return 1
+    write_outputs(result, args.out)
+    heads = ", ".join(f"client {ring.client} HEAD {ring.head} DROPS {ring.drops}" for ring in result["rings"].rings)
+    print(f"case {args.case}: wrote {args.out} ({heads})")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

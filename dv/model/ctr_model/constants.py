@@ -1,0 +1,85 @@
+# Block constants
+
+SAMPLE_RATE = 28.125e6
+CYCLES_PER_SAMPLE = 16
+SPEED_OF_LIGHT = 299792458.0
+
+NUM_CHANNELS = 24
+NUM_SLOTS = 32
+NUM_CLIENTS = 4
+FIRST_ACQ_SLOT = 24
+
+TIME_W = 48
+TIME_MASK = (1 << TIME_W) - 1
+TOA_FRAC_W = 6
+UPDATE_EPOCH = 4096
+
+IN_W = 12
+SAMPLE_W = 16
+DECIM_MIN = 64
+DECIM_MAX = 256
+SAMPLES_PER_SYMBOL = 4
+
+NUM_BUFFERS = 88
+BUFFER_SAMPLES = 392
+BUFFER_WORDS = BUFFER_SAMPLES // 2
+
+MAX_OFFSETS = 64
+PREAMBLE_SPAN = 256
+SEGMENTS = 16
+SEGMENT_LEN = 16
+MAP_ROWS = 64
+MAP_BINS = 256
+MAX_GUARD_ROWS = 36
+GUARD_PRODUCT = 2304
+MAX_BURSTS = 4
+MAX_HYPOTHESES = 17
+HYPOTHESIS_STEP_HZ = 50.0
+
+RECORD_QUEUE_DEPTH = 24
+MAX_OUTSTANDING = 4
+RING_SIZE_LOG2_MIN = 4
+RING_SIZE_LOG2_MAX = 16
+
+BLOCK_ID = 0x43544E31
+
+# Lock states
+LOCK_ACQUIRING = 0
+LOCK_PULL_IN = 1
+LOCK_TRACKING = 2
+LOCK_COASTING = 3
+
+# Miss reasons
+MISS_NONE = 0
+MISS_ACQUIRING = 1
+MISS_LOW_CN0 = 2
+MISS_EDGE = 3
+MISS_ABORTED = 4
+MISS_NOT_SETTLED = 5
+
+# Record flags
+FLAG_MEASURED = 1 << 0
+FLAG_EDGE = 1 << 1
+FLAG_PHASE_VALID = 1 << 2
+FLAG_HANDOFF = 1 << 3
+FLAG_RETUNED = 1 << 4
+
+
+def guard_rows(decim):
+    return min(MAX_GUARD_ROWS, -(-GUARD_PRODUCT // decim))
+
+
+def freq_word_hz(word):
+    return word * SAMPLE_RATE / 2.0**32
+
+
+def hz_to_freq_word(hz):
+    return int(round(hz * 2.0**32 / SAMPLE_RATE))
+
+
+def rate_word_hz_per_s(word):
+    return word * SAMPLE_RATE * SAMPLE_RATE / 2.0**64
+
+
+def hz_per_s_to_rate_word(rate):
+    return int(round(rate * 2.0**64 / (SAMPLE_RATE * SAMPLE_RATE)))

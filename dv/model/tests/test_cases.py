@@ -1,0 +1,47 @@
+# Case writer end to end
+
+import glob
+import os
+
+import pytest
+
+from ctr_model.cases import CASE_DIR, load_case, run_case, write_outputs
+
+
+def case_names():
+    return sorted(os.path.basename(path)[:-5] for path in glob.glob(os.path.join(CASE_DIR, "*.json")))
+
+
+@pytest.mark.parametrize("name", case_names())
+def test_case_is_predictable(name, tmp_path):
+    print(f"cases: {name}")
+    case = load_case(name)
+    assert case.get("title") and case.get("purpose")
+    result = run_case(case, log=lambda *args: None)
+    write_outputs(result, str(tmp_path))
+    script = (tmp_path / "script.txt").read_text().splitlines()
+    indices = [int(line.split()[0]) for line in script]
+    assert indices == sorted(indices)
+    assert script[-1].split()[1] == "END"
+    expected = (tmp_path / "expected.txt").read_text().splitlines()
+    kinds = {line.split()[0] for line in expected}
+    assert kinds <= {"REC", "HEAD", "DROPS", "MASK"}
+    assert sum(1 for line in expected if line.startswith("HEAD")) == 4
+    for line in expected:
+        if line.startswith("REC"):
+            words = line.split()[3:]
+            assert len(words) == 4 and all(len(word) == 16 for word in words)
+    samples = (tmp_path / "samples.hex").read_text().split()
+    assert len(samples) == case["samples"]
+    assert all(int(word, 16) & 0xF000F000 == 0 for word in samples[:5000])
+
+
+def test_case_output_is_repeatable(tmp_path):
+    print("cases: two runs of one case give the same files")
+    outputs = []
+    for run in range(2):
+        result = run_case(load_case("track_warm"), log=lambda *args: None)
+        folder = tmp_path / str(run)
+        write_outputs(result, str(folder))
+        outputs.append([(folder / name).read_text() for name in ("samples.hex", "script.txt", "expected.txt")])
+    assert outputs[0] == outputs[1]

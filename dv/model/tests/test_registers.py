@@ -1,0 +1,52 @@
+# Register refusals
+
+import numpy as np
+
+from ctr_model import regs
+from ctr_model.fixed import ChipModel
+
+
+def model():
+    zeros = np.zeros(50000, dtype=np.int64)
+    return ChipModel(zeros, zeros)
+
+
+def test_management_page_needs_privilege():
+    print("registers: management writes need PPROT[0] and a legal value")
+    chip = model()
+    assert chip.apb_write(0, regs.CARRIER_FREQ, 1_550_000_000, 0) is False
+    assert chip.apb_write(0, regs.CARRIER_FREQ, 1_550_000_000, 1) is True
+    assert chip.apb_write(0, regs.CARRIER_FREQ, 1_450_000_000, 1) is False
+    assert chip.apb_write(0, regs.weight(2), 9, 1) is False
+    assert chip.apb_write(0, regs.buf_quota(1), 3, 1) is False
+    assert chip.apb_write(0, regs.slot_quota(0), 7, 1) is False
+    assert chip.apb_write(0, regs.ID, 0, 1) is False
+    assert chip.apb_write(0, 0x300, 0, 1) is False
+    assert chip.apb_write(0, 0x5000, 0, 1) is False
+    assert chip.apb_read(0, regs.ID, 0) is None
+    assert chip.apb_read(0, regs.ID, 1) == (regs.ID_VALUE, 0xFFFFFFFF)
+
+
+def test_channel_window_fence_and_ranges():
+    print("registers: channel windows of other clients and out-of-range values are refused")
+    chip = model()
+    assert chip.apb_write(0, regs.owner(5), 2, 1) is True
+    assert chip.apb_write(0, regs.channel_reg(1, 5, regs.CH_PERIOD), 30000, 0) is False
+    assert chip.apb_write(0, regs.channel_reg(2, 5, regs.CH_PERIOD), 30000, 0) is True
+    assert chip.apb_write(0, regs.channel_reg(2, 5, regs.CH_FORMAT), 0x40004010, 0) is False
+    assert chip.apb_write(0, regs.channel_reg(2, 5, regs.CH_FORMAT), 0x02004020, 0) is False
+    assert chip.apb_write(0, regs.channel_reg(2, 5, regs.CH_LOCK), 0x1E00, 0) is False
+    assert chip.apb_write(0, regs.channel_reg(2, 5, regs.CH_ACQ), 0x03211104, 0) is True
+    assert chip.apb_write(0, regs.channel_reg(2, 5, regs.CH_STATUS), 0, 0) is False
+    assert chip.apb_write(0, regs.client_page(2) + regs.RING_HEAD, 0, 0) is False
+    assert chip.apb_read(0, regs.channel_reg(1, 5, regs.CH_STATUS), 0) is None
+
+
+def test_reduced_build_refuses_multi_burst_jobs():
+    print("registers: without the combine a job has one burst")
+    zeros = np.zeros(1000, dtype=np.int64)
+    chip = ChipModel(zeros, zeros, combine=False, carrier_phase=False)
+    assert chip.apb_write(0, regs.channel_reg(0, 0, regs.CH_ACQ), 0x03210102, 0) is False
+    assert chip.apb_write(0, regs.channel_reg(0, 0, regs.CH_ACQ), 0x03210101, 0) is True
+    assert chip.apb_write(0, regs.buf_quota(0), 2, 1) is True
+    assert chip.apb_read(0, regs.FEATURES, 1)[0] & 3 == 0

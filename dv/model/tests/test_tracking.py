@@ -1,0 +1,62 @@
+# Tracking bank arithmetic
+
+from ctr_model.constants import hz_to_freq_word
+from ctr_model.record import Record
+from ctr_model.tracking import (C_DOPPLER, Prediction, carrier_constant, doppler_mhz, plan_window, propagate,
+                                time_reached)
+from ctr_model.regs import ChannelConfig
+
+
+def test_propagate_zero_step_keeps_state():
+    print("tracking: a step of zero leaves the state alone")
+    state = Prediction(T=123456789, F=-5 << 40, W=77777, J=-12)
+    assert propagate(state, 0, carrier_constant(1_600_000_000)) == state
+
+
+def test_carrier_aided_period():
+    print("tracking: the period shrinks by the carrier advance times fs / fc")
+    k_const = carrier_constant(1_600_000_000)
+    doppler = 20000.0
+    state = Prediction(T=64 * 1000, F=hz_to_freq_word(doppler) << 16, W=0, J=0)
+    period = 30000
+    moved = propagate(state, period, k_const)
+    shortened = (64 * 1000 + 64 * period - moved.T) / 64
+    expected = doppler * period / 28.125e6 * 28.125e6 / 1.6e9
+    assert abs(shortened - expected) < 0.05
+    assert moved.F == state.F
+
+
+def test_rate_moves_frequency():
+    print("tracking: the rate word advances the frequency over a period")
+    state = Prediction(T=0, F=0, W=1 << 24, J=0)
+    moved = propagate(state, 1000, carrier_constant(1_600_000_000))
+    assert moved.F == ((1 << 24) * 1000) >> 16
+
+
+def test_window_start_and_epoch_frequency():
+    print("tracking: window start is the rounded prediction less half the offsets")
+    cfg = ChannelConfig(decim=64, offsets=16, period=30000)
+    state = Prediction(T=64 * 50000 + 40, F=1000 << 16, W=0, J=0)
+    start, f_epoch, f_start = plan_window(state, cfg, 45000)
+    assert start == 50001 - 8 * 64
+    assert f_epoch == 1000 and f_start == 1000
+
+
+def test_doppler_scale_and_modular_time():
+    print("tracking: Doppler in mHz and modular time comparison")
+    assert doppler_mhz(1) == (C_DOPPLER + (1 << 23)) >> 24
+    assert abs(doppler_mhz(hz_to_freq_word(12345.678)) - 12345678) < 4
+    assert time_reached(5, (1 << 48) - 3)
+    assert not time_reached((1 << 48) - 3, 5)
+
+
+def test_record_round_trip():
+    print("tracking: record words pack and unpack")
+    record = Record(channel=23, client=3, seq=0xDEADBEEF, toa=(1 << 54) - 5, lock_state=2, miss_reason=5,
+                    doppler_mhz=-40000000, rate_mhz_s=-400000, phase=-(1 << 40), cn0=0xABCD, flags=0x1F,
+                    misses=255)
+    again = Record.from_words(record.words(), client=3)
+    for name in ("channel", "seq", "toa", "lock_state", "miss_reason", "doppler_mhz", "rate_mhz_s", "phase",
+                 "cn0", "flags", "misses"):
+        assert getattr(again, name) == getattr(record, name), name
+    assert record.words()[3] >> 48 == 0
