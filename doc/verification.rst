@@ -1,0 +1,359 @@
+Verification
+============
+
+The top-level testbench ``ctr_tb`` places ``ctr_top`` between bus-functional
+models of the sample stream, the APB master and an AXI4 write memory, and a
+scoreboard that watches every record written to the rings. A test is either a
+directed test written in SystemVerilog, which needs no model and takes its
+expected values from the rules of the interface chapter, or a case from the
+Python reference model, whose stimulus and expected records the testbench
+plays back. Expected values never come from the design.
+
+Testbench
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - Module
+     - File
+     - Job
+   * - ``ctr_tb``
+     - ``dv/tb/ctr_tb.sv``
+     - Clock, reset, the design, the models below, cycle watchdog, case
+       runner, test selection and the final summary
+   * - ``ctr_axis_source``
+     - ``dv/tb/ctr_axis_source.sv``
+     - Offers one sample every 16 cycles from a sample file or a noise
+       generator, holds a sample until ``s_axis_tready_o``, inserts gaps,
+       floods the stream, raises ``pps_i``
+   * - ``ctr_apb_master``
+     - ``dv/tb/ctr_apb_master.sv``
+     - APB4 writes and reads that expect OKAY or PSLVERR, with protocol
+       assertions
+   * - ``ctr_axi_mem``
+     - ``dv/tb/ctr_axi_mem.sv``
+     - AXI4 write memory with a B latency per ID, bounded random AWREADY and
+       WREADY stalls, SLVERR on a chosen burst of a chosen ID, and protocol
+       assertions
+   * - ``ctr_scoreboard``
+     - ``dv/tb/ctr_scoreboard.sv``
+     - Compares completed records with a case's expected records and checks
+       the structure of every ring
+   * - (tasks)
+     - ``dv/tb/ctr_tests.sv``
+     - Directed tests, included in ``ctr_tb``
+   * - ``ctr_tb_pkg``
+     - ``dv/tb/ctr_tb_pkg.sv``
+     - Register map and record helpers
+
+``dv/tb/ctr_tb.f`` lists the testbench files, and it follows the design's own
+list, ``rtl/ctr.f``, on the command line. The testbench drives every design input just after a rising
+clock edge and reads the design's outputs either on the falling edge or as
+they were before the rising edge, so it never races the design. Time is
+counted in clock cycles, and one input sample takes 16.
+
+Running a test
+--------------
+
+``dv/tests/tests.txt`` lists every top-level test with its builds, seed, top
+module, file lists and plusargs. To run the tests whose name matches a
+pattern, on every build that the list gives them, type:
+
+.. code-block:: text
+
+   make test-sim ONLY=ring_full
+
+Each run writes its log to ``build/test/NAME.BUILD/sim.log``. To run a test
+by hand, give the simulator the file lists ``rtl/ctr.f`` and
+``dv/tb/ctr_tb.f``, the top ``ctr_tb``, a seed, the parameters ``COMBINE_EN``
+and ``CARRIER_PHASE_EN`` when the build is not the default, and the plusargs
+below. ``tools/tools.mk`` holds the simulator command.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Plusarg
+     - Effect
+   * - ``+TEST=NAME``
+     - Runs the directed test ``NAME`` (see below)
+   * - ``+CASE=DIR``
+     - Plays the case in ``DIR`` (``samples.hex``, ``script.txt``,
+       ``expected.txt``)
+   * - ``+PERIOD=N``
+     - Burst period of the directed tests in input samples, 24,576 by default
+   * - ``+TIMEOUT=N``
+     - Cycles before the watchdog ends the run as failed, 40,000,000 by
+       default
+   * - ``+VERBOSE``
+     - Prints every record that completes
+   * - ``+RANDOM_INIT=N``
+     - Prints that the design state started random from seed *N*. The
+       ``random=N`` field of a test list line makes the test runner start the
+       state of ``ctr_top`` random with that seed.
+
+The seed also sets the pattern of ready stalls in the AXI memory, so a test
+repeats exactly for one seed.
+
+Results
+~~~~~~~
+
+The testbench prints its progress with the cycle number as it runs, and every
+failed check as an error that names the check and the values seen and
+expected. The last line of the log is the summary of all checks, for example:
+
+.. code-block:: text
+
+   488 passed, 0 failed
+
+A run fails when any check fails, when an assertion of the testbench or the
+design fails, when the design reports an error, or when the watchdog expires.
+The simulator then exits with status 1. The test runner also fails a run
+without a summary line or without a passed check.
+
+Checks in every test
+--------------------
+
+These checks run whatever the test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Where
+     - Check
+   * - Reset
+     - While ``rst_ni`` is low, ``s_axis_tready_o``, ``pready_o``,
+       ``m_axi_awvalid_o``, ``m_axi_wvalid_o``, ``m_axi_bready_o`` and every
+       interrupt are low.
+   * - APB
+     - A setup phase is followed by an access phase, an access completes in
+       its first cycle, and the response is known.
+   * - Stream
+     - TDATA holds while a sample waits for TREADY, and TREADY is known.
+   * - AXI memory
+     - AW and W payloads hold while waiting, ``awlen`` is 3, ``awsize`` 3,
+       ``awburst`` INCR, ``awcache`` and ``awprot`` 0, the address is 32-byte
+       aligned, ``wlast`` marks exactly the fourth beat, and no ID has more
+       than 4 bursts outstanding.
+   * - Scoreboard
+     - Burst *k* after a ring is enabled goes to base + 32 (*k* mod size). No
+       new burst starts for a disabled or stopped ring. A record lands in the
+       ring of the client that owns its channel, and its reserved bits are
+       zero. Per channel, sequence numbers increase, and the sequence numbers
+       missing from a client's ring never exceed its ``DROP_COUNT``.
+
+Directed tests
+--------------
+
+The directed tests configure channels as warm starts on a noise stream (R =
+64, 32 preamble symbols, 8 offsets, zero centre frequency and rate) with a
+lock threshold that noise cannot reach, so every window yields a miss record
+and acquisition finds nothing. Windows of channels started together close in
+the same input sample.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Test
+     - What it shows
+     - Corner case or rule
+   * - ``regs_reset``
+     - Every management, client, retained-set and channel register reads
+       its reset value, and the feature word matches the build.
+     - Reset clears every control register
+   * - ``regs_access``
+     - The management page refuses accesses without ``PPROT[0]``, channel
+       windows follow ownership, unmapped addresses, partial strobes, writes
+       to read-only registers and out-of-range values are refused, and a
+       refused access reads zero and writes nothing.
+     - Client fences
+   * - ``quota_owner``
+     - Buffer quotas sum to at most 64 and a non-zero quota is at least 4
+       with the ramp combine, slot quotas sum to at most 8, weights are 1 to
+       8, and ``OWNER`` is refused while the channel is enabled or busy.
+     - Quota reservation, owner change of a channel with work in flight
+   * - ``quota_in_use``
+     - A buffer quota below the buffers that a collecting job holds is
+       refused, and a quota equal to them is accepted.
+     - Quota lowered below buffers in use
+   * - ``ring_idle``
+     - Ring base and size are refused while the ring is enabled and while a
+       burst is outstanding after it is disabled, and accepted once it is
+       idle.
+     - No write of an old ring reaches memory given to another client
+   * - ``sample_count_carry``
+     - Reads of ``SAMPLE_COUNT_LO`` and ``SAMPLE_COUNT_HI`` across the carry
+       of the low word stay consistent and monotonic. The test presets the
+       counter through the macro ``CTR_SAMPLE_COUNT_PATH``, the counter's
+       hierarchical name, and fails when the macro is not given.
+     - Counter read and carry in one cycle
+   * - ``first_cycle``
+     - A write, a read, a client-page write and a refused read each start in
+       the first cycle after reset, and a stream transfer is accepted in that
+       cycle.
+     - Access in the first cycle after reset
+   * - ``reset_traffic``
+     - A reset during an outstanding burst leaves every output low, the
+       registers return to reset, and after re-configuration the records
+       restart at sequence 0 in ring slot 0.
+     - Block reset during an AXI burst
+   * - ``pps_latch``
+     - PPS edges at each of the 16 cycles of a sample move the latched time
+       by exactly the cycles between them, the latch is within one sample of
+       the stream's count, and an edge in either of the last two cycles of
+       reset is not latched.
+     - PPS latch to 1/16 sample
+   * - ``irq_set_clear``
+     - While the stream is held off on every cycle, a write-1-to-clear of the
+       held-off bit leaves the bit set and ``irq_mgmt_o`` high without a
+       gap. The bit clears once the stream drains, and a disabled bit raises
+       no interrupt.
+     - Status event and clear in one cycle
+   * - ``irq_threshold``
+     - A record in a ring with a threshold of 1 raises only that client's
+       interrupt, a write-1-to-clear while the ring stays that full leaves
+       ``irq_client_o`` high without a gap, and the clear holds once software
+       has consumed the record.
+     - Status event and clear in one cycle, client isolation
+   * - ``warm_no_signal``
+     - A warm-started channel on noise gives one miss record per window with
+       contiguous sequence numbers, the predicted time of arrival on the
+       period grid, zero Doppler, a rising miss count, loss of lock at the
+       programmed miss count and acquiring records after it.
+     - One record per window, acquiring windows on the predicted grid
+   * - ``ring_full``
+     - Six channels fill a 16-record ring while one channel on each other
+       client runs. Only the full ring drops, ``HEAD`` plus ``DROP_COUNT``
+       equals the windows closed, records of one sample leave in channel
+       order, and once software frees the ring the sequence gaps equal the
+       drops.
+     - One ring full while the others run, same-sample closes
+   * - ``bus_error``
+     - SLVERR on the second burst of client 1 stops its ring, sets the
+       status, error count and interrupt, and counts the failed and later
+       records as drops. The other rings lose nothing, and the ring restarts
+       at slot 0 after it is disabled and enabled.
+     - Records in flight at a bus error
+   * - ``backpressure``
+     - Three channels per client with B latencies of 0, 300, 3,000 and
+       20,000 cycles and ready stalls of up to 512 cycles lose no record, and
+       every ring holds its records in channel order.
+     - The specification's stall bound
+
+Reference model cases
+---------------------
+
+A case is generated by the reference model from a scenario in
+``dv/tests/cases/NAME.json`` for one build, and the testbench plays it with
+``+CASE=DIR``. The test list runs the generator as the test's preparation
+step. Every case line of the test list names its build, because the expected
+records differ between builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Case
+     - Scenario
+   * - ``track_warm``
+     - Warm-started channel tracked with records bit-exact
+   * - ``close_same_sample``
+     - Windows of three channels closing in the same sample
+   * - ``phase_continuity``
+     - Carrier phase continuity across bursts
+   * - ``doppler_zero_crossing``
+     - Doppler through zero at closest approach
+   * - ``retune_open_window``
+     - Channels retuned while their windows are open
+   * - ``edge_peak``
+     - Correlator peak at the window edge
+   * - ``two_satellites_overlap``
+     - Two satellites overlapping within one Doppler bin
+   * - ``ring_full``
+     - One ring full while the others run
+   * - ``bus_error``
+     - Bus error on one ring
+   * - ``axi_backpressure``
+     - Per-ring backpressure within the stall bound
+   * - ``lock_loss_reacquisition``
+     - Loss of lock after a fade and reacquisition
+   * - ``cold_acquisition``
+     - Cold acquisition of a single burst ending in tracking
+
+Case files
+~~~~~~~~~~
+
+``samples.hex`` holds one stream word a line in 8 hex digits, with I in bits
+11:0 and Q in bits 27:16. ``script.txt`` holds one command a line as
+``<sample> <command> <arguments>``, sorted by sample index. A command applies
+just before the sample with that index is offered. Sample indexes, cycles,
+clients, latencies and burst numbers are decimal, and addresses, data and
+masks are hex without a prefix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Command
+     - Action
+   * - ``W <addr> <data> <prot>``
+     - APB write, expect OKAY
+   * - ``WE <addr> <data> <prot>``
+     - APB write, expect PSLVERR
+   * - ``R <addr> <expect> <mask> <prot>``
+     - APB read, expect OKAY and (data & mask) = expect
+   * - ``RE <addr> <prot>``
+     - APB read, expect PSLVERR and zero data
+   * - ``PPS <cycle>``
+     - Raise ``pps_i`` for 8 cycles from that cycle of the sample's 16
+   * - ``RESET <cycles>``
+     - Hold ``rst_ni`` low for that many cycles
+   * - ``AXI <client> <b_latency> <aw_stall> <w_stall>``
+     - B latency of the client's ID in cycles, and the longest AWREADY and
+       WREADY stalls (the largest given applies to all IDs)
+   * - ``BERR <client> <burst>``
+     - Answer that burst of the client, counted from 0 since reset, with
+       SLVERR
+   * - ``GAP <cycles>``
+     - Hold ``s_axis_tvalid_i`` low for that many more cycles before the
+       sample
+   * - ``END <drain>``
+     - Stop the stream, wait that many sample periods and check
+
+``expected.txt`` holds ``REC <client> <slot> <w0> <w1> <w2> <w3>`` for each
+record in the order it completes in the client's ring, with the four words in
+16 hex digits each, ``HEAD <client> <value>`` and ``DROPS <client> <value>``
+with decimal values, and optional ``MASK <w0> <w1> <w2> <w3>`` lines. The
+set bits of the latest mask are left out of the comparison of the records
+that follow it.
+
+A record is compared when its burst completes with OKAY, in completion order
+per client, slot and masked words both. At the end the testbench reads
+``RING_HEAD`` and ``DROP_COUNT`` of every client and compares them with the
+``HEAD`` and ``DROPS`` lines, and it fails any expected record that never
+completed.
+
+Lint
+----
+
+The testbench is linted on both builds with the design, by Verilator
+(``--lint-only -Wall --timing``, with the waivers and their reasons in
+``dv/tb/ctr_tb.vlt``) and by slang:
+
+.. code-block:: text
+
+   verilator --lint-only -Wall --timing --top-module ctr_tb dv/tb/ctr_tb.vlt \
+     -f rtl/ctr.f -f dv/tb/ctr_tb.f
+   slang --top ctr_tb -f rtl/ctr.f -f dv/tb/ctr_tb.f
+
+Random initial state
+--------------------
+
+The lines of the test list with ``random=N`` start the design's state from
+random values with the fixed seed *N*, so that no control path relies on an
+initial value. Every register of the design must still reach its reset value
+in reset, and the test must pass as it does from a known state.
