@@ -362,8 +362,10 @@ Generations
 -----------
 
 The tracking bank changes a channel's generation when the channel is enabled
-or disabled, changes owner (which needs it disabled), leaves ACQUIRING, takes
-a hand-off or makes a new configuration active. The scheduler discards work of
+or disabled, changes owner (which needs it disabled), loses lock, accepts a
+hand-off or makes a new configuration active. Accepting a hand-off is the
+point at which the channel leaves acquisition, so the generation changes once
+there and not again when the pull-in window opens. The scheduler discards work of
 an old generation at every stage.
 
 .. list-table::
