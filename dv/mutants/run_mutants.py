@@ -82,8 +82,8 @@ def main():
     if args.units:
         wanted = set(args.units.split(","))
         rows = [r for r in rows if r["unit"] in wanted]
-    settled = [r for r in rows if r.get("verdict")]
-    rows = [r for r in rows if not r.get("verdict")]
+    settled = [r for r in rows if r.get("verdict") and not r["verdict"].startswith("open")]
+    rows = [r for r in rows if not r.get("verdict") or r["verdict"].startswith("open")]
     for row in settled:
         print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} not run, {row['verdict']}")
     waived = sum(1 for r in settled if r["verdict"].startswith("waived"))
@@ -91,18 +91,22 @@ def main():
         print(f"{waived} mutants waived, more than the two allowed")
         return 1
     print(f"running {len(rows)} mutants", flush=True)
-    killed = survived = other = 0
+    killed = survived = other = known = 0
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, outcome, detail in pool.map(lambda r: run_mutant(r, tests, args.sim, args.out), rows):
             print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {outcome}: {detail}",
                   flush=True)
             if outcome == "killed":
                 killed += 1
+            elif outcome == "survived" and row.get("verdict", "").startswith("open"):
+                known += 1
+                print(f"{row['id']} is a known issue: {row['verdict']}")
             elif outcome == "survived":
                 survived += 1
             else:
                 other += 1
-    print(f"mutants: {killed} killed, {survived} survived, {other} not run to a verdict")
+    print(f"mutants: {killed} killed, {survived} survived, {known} known survivors, "
+          f"{other} not run to a verdict")
     print(f"{killed} passed, {survived + other} failed")
     return 0 if survived + other == 0 else 1
 

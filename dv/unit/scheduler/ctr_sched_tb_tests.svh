@@ -4,6 +4,7 @@ localparam logic [15:0] SET_CMD = 16'h100;
 localparam logic [15:0] SET_RATE = 16'h104;
 localparam logic [15:0] SET_RESULT = 16'h108;
 localparam logic [15:0] SET_STATUS = 16'h110;
+localparam logic [15:0] PEAK_POS = 16'h060;
 localparam logic [15:0] BUF_QUOTA = 16'h050;
 localparam logic [15:0] SLOT_QUOTA = 16'h060;
 localparam logic [15:0] WEIGHT = 16'h040;
@@ -41,6 +42,13 @@ task automatic test_retain();
   logic [31:0] value;
   int searches_before;
   longint mark;
+
+  // Read every peak word before the first result
+  $display("retain: peak registers after reset");
+  for (int k = 0; k < 2 * MAX_PEAKS; k++) begin
+    read(page(0) + PEAK_POS + 16'(4 * k), 1'b0, value);
+    check(value == '0, $sformatf("peak word %0d reads 0x%08h after reset", k, value));
+  end
 
   $display("retain: arm set 0 of client 0 on channel 0");
   write_ok(page(0) + SET_CMD, set_command(SET_OP_RETAIN, 0, 0), 1'b0);
