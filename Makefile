@@ -21,7 +21,7 @@ ONLY ?=
 
 all: lint elab test
 
-ci: lint elab test formal
+ci: lint elab test formal mutants
 
 # Verilator and slang on each build
 lint: $(addprefix lint-,$(BUILDS))
