@@ -104,8 +104,10 @@ significant bit is 1/64 sample.
 APB
 ---
 
-Accesses complete with ``pready_o`` high in the access phase's first cycle,
-with no wait states. Reads and writes are 32 bits wide. A write with
+Every access takes exactly one wait state. ``pready_o`` is low in the first
+cycle of the access phase, while the address is decoded, and high in the
+second, in which a write takes effect and read data and ``pslverr_o`` are
+valid. Reads and writes are 32 bits wide. A write with
 ``pstrb_i`` other than ``4'b1111`` is refused. A refused access returns
 ``pslverr_o`` high, writes nothing and reads zero. An access is refused when
 it hits an unmapped address, a management register without ``pprot_i[0]``, a
@@ -428,12 +430,15 @@ Offsets are from the channel window ``0x400 + 64 * n`` of the owner's page.
      - ``FORMAT``
      - RW
      - [6:0] preamble length in symbols, 32 to 64; [16:8] decimation *R*,
-       64 to 256; [30:24] offsets per window, 3 to 64. Reset ``0x40004020``
+       64 to 256; [30:24] offsets per window, 10 to 64. Fewer than 10
+       offsets leave the correlator no off-peak offset for its noise
+       estimate, so they are refused. Reset ``0x40004020``
        (32 symbols, *R* = 64, 64 offsets).
    * - ``0x14``
      - ``PERIOD``
      - RW
-     - Burst period in input samples. Reset 281,250 (10 ms).
+     - Burst period in input samples, 32,768 to 2\ :sup:`32` - 1. Reset
+       281,250 (10 ms).
    * - ``0x18``
      - ``START_LO``
      - RW
@@ -480,7 +485,10 @@ Offsets are from the channel window ``0x400 + 64 * n`` of the owner's page.
    * - ``0x3C``
      - ``GAIN_RATE``
      - RW
-     - [15:0] rate gain of the predictor. Reset ``0x1000``.
+     - [15:0] rate gain of the predictor; [18:16] rate gain shift, 0 to 7,
+       the number of bits by which the rate correction is shifted left, so
+       that short periods can remove a frequency error in one period. Reset
+       ``0x1000`` (shift 0).
 
 Every channel register except ``CTRL`` and ``STATUS`` has a shadow and an
 active copy. A write goes to the shadow. The shadow becomes active at once

@@ -17,6 +17,7 @@ package ctr_pkg;
   localparam int unsigned TOA_FRAC_W = 6;
   localparam int unsigned TOA_W = TIME_W + TOA_FRAC_W;
   localparam int unsigned UPDATE_EPOCH = 4096;
+  localparam int unsigned PERIOD_MIN = 32768;
 
   // Channelizer
   localparam int unsigned IN_W = 12;
@@ -40,6 +41,7 @@ package ctr_pkg;
 
   // Correlation and search geometry
   localparam int unsigned MAX_OFFSETS = 64;
+  localparam int unsigned MIN_OFFSETS = 10;
   localparam int unsigned PREAMBLE_SPAN = 256;
   localparam int unsigned PREAMBLE_MIN = 32;
   localparam int unsigned PREAMBLE_MAX = 64;
@@ -84,6 +86,7 @@ package ctr_pkg;
   typedef logic [WINDOW_LEN_W-1:0] window_len_t;
   typedef logic [WMEM_ADDR_W-1:0] wmem_addr_t;
   typedef logic [WMEM_DATA_W-1:0] wmem_data_t;
+  typedef logic [7:0] grid_offset_t;
 
   // Lock state of a channel
   typedef enum logic [1:0] {
@@ -225,6 +228,7 @@ package ctr_pkg;
     logic [2:0]                      bursts;
     buffer_t [MAX_BURSTS-1:0]        buffer;
     sample_time_t [MAX_BURSTS-1:0]   first_time;
+    grid_offset_t [MAX_BURSTS-1:0]   grid_offset;
     nco_latch_t                      last_nco;
     sample_time_t                    last_close;
     corr_cfg_t                       cfg;
@@ -331,6 +335,7 @@ package ctr_pkg;
     logic [15:0]        gain_time;
     logic [15:0]        gain_freq;
     logic [15:0]        gain_rate;
+    logic [2:0]         gain_rate_shift;
   } chan_cfg_t;
 
   // Ring settings from the management and client pages
