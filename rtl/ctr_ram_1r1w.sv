@@ -211,17 +211,22 @@ module ctr_ram_1r1w #(
     assign rdata_o = read_q ? read_word : hold_q;
 `endif
   end else begin : g_array
-    logic [WIDTH-1:0] mem_q[DEPTH];
+    localparam int unsigned ROWS = 2 ** $clog2(DEPTH);
+
+    // Give the array a row for every address code, so that no read can pass
+    // its end. Rows past DEPTH are never written and read as zero, so
+    // synthesis drops them.
+    logic [WIDTH-1:0] mem_q[ROWS];
     logic [WIDTH-1:0] rdata_q;
 
     // A read of the address written in the same cycle returns the old word,
     // because the read samples the array before the write edge lands.
     always_ff @(posedge clk_i) begin
-      if (we_i) begin
+      if (we_i && 32'(waddr_i) < DEPTH) begin
         mem_q[waddr_i] <= wdata_i;
       end
       if (re_i) begin
-        rdata_q <= mem_q[raddr_i];
+        rdata_q <= (32'(raddr_i) < DEPTH) ? mem_q[raddr_i] : '0;
       end
     end
 

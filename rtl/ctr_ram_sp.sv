@@ -145,16 +145,23 @@ module ctr_ram_sp #(
     assign rdata_o = read_q ? read_word : hold_q;
 `endif
   end else begin : g_array
-    logic [WIDTH-1:0] mem_q[DEPTH];
+    localparam int unsigned ROWS = 2 ** $clog2(DEPTH);
+
+    // Give the array a row for every address code, so that no read can pass
+    // its end. Rows past DEPTH are never written and read as zero, so
+    // synthesis drops them.
+    logic [WIDTH-1:0] mem_q[ROWS];
     logic [WIDTH-1:0] rdata_q;
 
     // Read or write one word
     always_ff @(posedge clk_i) begin
       if (en_i) begin
         if (we_i) begin
-          mem_q[addr_i] <= wdata_i;
+          if (32'(addr_i) < DEPTH) begin
+            mem_q[addr_i] <= wdata_i;
+          end
         end else begin
-          rdata_q <= mem_q[addr_i];
+          rdata_q <= (32'(addr_i) < DEPTH) ? mem_q[addr_i] : '0;
         end
       end
     end
