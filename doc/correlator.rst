@@ -90,6 +90,13 @@ window opened. The correlator uses *M* = ``offsets`` limited to 1 to 64,
 *L* = ``preamble_len`` limited to 1 to 64, and *R* = ``decim`` as given
 (64 to 256). *N* = 4 *L* is the number of reference samples.
 
+The ``FORMAT`` register accepts 10 to 64 offsets, so every window that
+software can set up has *M* of at least 10. That is the smallest *M* at which
+the noise estimate of C/N0 (below) always holds an offset. At *M* = 9 a peak at
+offset 4 leaves no offset 5 or more away, while at *M* = 10 a peak at offset 4
+or 5 still leaves offset 9 or 0. The correlator itself still measures any *M*
+from 1 to 64, and reports ``cn0`` = 0 where the estimate is empty.
+
 Loading
 -------
 

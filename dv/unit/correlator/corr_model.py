@@ -244,6 +244,7 @@ def correlate(job, memory):
         "resid_freq": resid,
         "angle": angle,
         "cn0": cn0,
+        "noise_count": count,
         "clamped": clamped,
         "saturated": saturated,
     }

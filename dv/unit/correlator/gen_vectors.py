@@ -143,6 +143,24 @@ class Builder:
             self.memory[first:first + model.BUFFER_WORDS] = saved
         raise RuntimeError(f"no window with {wanted} in {tries} draws")
 
+    def add_peak_at(self, peak, tries, port, release, buffer, decim, offsets, length,
+                    first_row=0, **kwargs):
+        """Draw a window again until the model puts the peak at offset `peak`
+        with at least one offset in the noise estimate."""
+        jobs = self.tracking if port == "trk" else self.verify
+        first = buffer * model.BUFFER_WORDS
+        saved = self.memory[first:first + model.BUFFER_WORDS]
+        for _ in range(tries):
+            position = first_row + peak + self.rng.uniform(-0.3, 0.3)
+            self.add(port, release, buffer, decim, offsets, length, position=position,
+                     first_row=first_row, **kwargs)
+            result = model.run_job(jobs[-1][1], self.memory)
+            if result["peak_offset"] == peak and result["noise_count"] >= 1 and result["cn0"]:
+                return
+            jobs.pop()
+            self.memory[first:first + model.BUFFER_WORDS] = saved
+        raise RuntimeError(f"no window with its peak at {peak} in {tries} draws")
+
     def pool_buffer(self):
         buffer = self.next_pool
         self.next_pool += 1
@@ -207,6 +225,17 @@ def build(seed):
         freq = model.to_signed(bin_, 8) / 256 + b.rng.uniform(-0.001, 0.001)
         b.add("ver", 40000, b.pool_buffer(), decim, offsets, b.rng.randrange(32, 65),
               position=position, freq=freq, bin_=bin_, first_row=first_row)
+
+    # The fewest offsets that FORMAT accepts, with the peak at both edges and in
+    # the middle, where a single offset lies far enough away for the noise sum
+    for peak in (0, 2, 4, 5, 7, 9):
+        b.add_peak_at(peak, 50, "trk", 60000, b.pool_buffer(), b.rng.randrange(64, 257), 10,
+                      b.rng.randrange(32, 65), freq=b.rng.uniform(-0.001, 0.001))
+    for peak in (4, 5):
+        bin_ = b.rng.randrange(256)
+        b.add_peak_at(peak, 50, "ver", 60000, b.pool_buffer(), b.rng.randrange(64, 257), 10,
+                      b.rng.randrange(32, 65), first_row=b.rng.randrange(0, 73), bin_=bin_,
+                      freq=model.to_signed(bin_, 8) / 256 + b.rng.uniform(-0.001, 0.001))
     return b
 
 
