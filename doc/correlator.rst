@@ -309,10 +309,10 @@ Job time
 
 Times are counted from the cycle in which the job handshake completes to the
 first cycle in which the result is valid on its stream. A job without
-correlation takes 3 cycles. A correlated job takes *W* + 16 *M* + 187 cycles
+correlation takes 3 cycles. A correlated job takes *W* + 16 *M* + 206 cycles
 when ``rd_ready_i`` stays high and read data returns 2 cycles after the
 request, as from the window memory. Every cycle in which it holds back a
-pending read adds one. With 64 offsets that is 1,371 cycles, so up to 677
+pending read adds one. With 64 offsets that is 1,390 cycles, so up to 658
 cycles of read stalls fit in the 2,048-cycle budget. Waiting for a full
 result register adds its wait.
 
@@ -326,7 +326,7 @@ CORDIC
 ~~~~~~
 
 ``ctr_cordic`` returns the angle and scaled magnitude of (*x*, *y*) after
-``ANGLE_W`` + 4 cycles. It works on (``IN_W`` + 2)-bit signed *x* and *y* and a
+2 ``ANGLE_W`` + 6 cycles, two for each iteration. It works on (``IN_W`` + 2)-bit signed *x* and *y* and a
 (``ANGLE_W`` + 4)-bit angle *z* in 2\ :sup:`-(ANGLE_W+4)` turn, modulo one
 turn.
 

@@ -20,7 +20,9 @@ module ctr_cordic #(
   localparam int unsigned Z_W = ANGLE_W + GUARD_W;
   localparam int unsigned XY_W = IN_W + 2;
   localparam int unsigned ITERATIONS = ANGLE_W + 2;
-  localparam int unsigned LATENCY = ITERATIONS + 2;
+  localparam int unsigned LATENCY = 2 * ITERATIONS + 2;
+  localparam int unsigned LOW_W = XY_W / 2;
+  localparam int unsigned HIGH_W = XY_W - LOW_W;
 
   if (ANGLE_W < 4 || ANGLE_W > 27) begin : g_angle_check
     $error("ctr_cordic: ANGLE_W %0d outside 4 to 27", ANGLE_W);
@@ -59,28 +61,61 @@ module ctr_cordic #(
     end
   end
 
-  // Rotate towards the x axis, one iteration a stage
+  // Rotate towards the x axis, one iteration in two stages
+  // The next direction is the sign of the full sum, so each iteration adds
+  // its lower halves in one stage and its upper halves in the next.
   for (genvar k = 0; k < ITERATIONS; k++) begin : g_iteration
     localparam logic [Z_W-1:0] STEP = atan_step(5'(k));
 
+    logic              clockwise;
+    logic [  XY_W-1:0] x_operand;
+    logic [  XY_W-1:0] y_operand;
+    logic [   LOW_W:0] x_low;
+    logic [   LOW_W:0] y_low;
+    logic              half_valid_q;
+    logic [   LOW_W:0] x_low_q;
+    logic [   LOW_W:0] y_low_q;
+    logic [HIGH_W-1:0] x_high_q;
+    logic [HIGH_W-1:0] y_high_q;
+    logic [HIGH_W-1:0] x_addend_q;
+    logic [HIGH_W-1:0] y_addend_q;
+    logic [   Z_W-1:0] z_half_q;
+
+    // Subtract by adding the complement and a carry
+    assign clockwise = !y_q[k][XY_W-1];
+    assign x_operand = clockwise ? XY_W'(y_q[k] >>> k) : ~XY_W'(y_q[k] >>> k);
+    assign y_operand = clockwise ? ~XY_W'(x_q[k] >>> k) : XY_W'(x_q[k] >>> k);
+    assign x_low = {1'b0, x_q[k][LOW_W-1:0]} + {1'b0, x_operand[LOW_W-1:0]} +
+                   (LOW_W + 1)'(!clockwise);
+    assign y_low = {1'b0, y_q[k][LOW_W-1:0]} + {1'b0, y_operand[LOW_W-1:0]} +
+                   (LOW_W + 1)'(clockwise);
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
+        half_valid_q <= 1'b0;
         valid_q[k+1] <= 1'b0;
       end else begin
-        valid_q[k+1] <= valid_q[k];
+        half_valid_q <= valid_q[k];
+        valid_q[k+1] <= half_valid_q;
       end
     end
 
+    // Add the lower halves and step the angle
     always_ff @(posedge clk_i) begin
-      if (!y_q[k][XY_W-1]) begin
-        x_q[k+1] <= x_q[k] + (y_q[k] >>> k);
-        y_q[k+1] <= y_q[k] - (x_q[k] >>> k);
-        z_q[k+1] <= z_q[k] + STEP;
-      end else begin
-        x_q[k+1] <= x_q[k] - (y_q[k] >>> k);
-        y_q[k+1] <= y_q[k] + (x_q[k] >>> k);
-        z_q[k+1] <= z_q[k] - STEP;
-      end
+      x_low_q    <= x_low;
+      y_low_q    <= y_low;
+      x_high_q   <= x_q[k][XY_W-1:LOW_W];
+      y_high_q   <= y_q[k][XY_W-1:LOW_W];
+      x_addend_q <= x_operand[XY_W-1:LOW_W];
+      y_addend_q <= y_operand[XY_W-1:LOW_W];
+      z_half_q   <= clockwise ? z_q[k] + STEP : z_q[k] - STEP;
+    end
+
+    // Add the upper halves with the carry
+    always_ff @(posedge clk_i) begin
+      x_q[k+1] <= {x_high_q + x_addend_q + HIGH_W'(x_low_q[LOW_W]), x_low_q[LOW_W-1:0]};
+      y_q[k+1] <= {y_high_q + y_addend_q + HIGH_W'(y_low_q[LOW_W]), y_low_q[LOW_W-1:0]};
+      z_q[k+1] <= z_half_q;
     end
   end
 

@@ -45,6 +45,7 @@ module ctr_corr_load
   logic       [WORDS_W-1:0] written_q;
   wmem_addr_t               addr_q;
   logic       [        7:0] phase_q;
+  logic       [        7:0] odd_phase_q;
 
   // Issue the reads in address order
   assign rd_valid_o = active_q && issued_q != words_q;
@@ -60,6 +61,7 @@ module ctr_corr_load
       written_q <= '0;
       addr_q <= '0;
       phase_q <= '0;
+      odd_phase_q <= '0;
     end else begin
       if (start_i) begin
         active_q <= 1'b1;
@@ -70,6 +72,7 @@ module ctr_corr_load
         written_q <= '0;
         addr_q <= base_addr_i;
         phase_q <= '0;
+        odd_phase_q <= bin_i;
       end else begin
         if (done_o) begin
           active_q <= 1'b0;
@@ -81,6 +84,7 @@ module ctr_corr_load
         if (rd_data_valid_i && active_q) begin
           returned_q <= returned_q + 1'b1;
           phase_q <= phase_q + {bin_q[6:0], 1'b0};
+          odd_phase_q <= odd_phase_q + {bin_q[6:0], 1'b0};
         end
         if (pair_valid_o) begin
           written_q <= written_q + 1'b1;
@@ -91,7 +95,44 @@ module ctr_corr_load
 
   assign done_o = active_q && written_q == words_q;
 
-  // Look up both rotations of a word
+  // Look up each quarter turn of both rotations of a word
+  // The lookup takes two stages, four 64-entry tables and then the quarter,
+  // because the whole 256-entry table does not fit one stage.
+  localparam int unsigned QUARTERS = 4;
+
+  logic                       look_valid_q;
+  logic        [ WORDS_W-1:0] look_word_q;
+  iq_t                        look_sample_q [2];
+  logic        [         1:0] look_quarter_q[2];
+  logic signed [SAMPLE_W-1:0] look_cos_q    [2] [QUARTERS];
+  logic signed [SAMPLE_W-1:0] look_sin_q    [2] [QUARTERS];
+  logic        [         7:0] look_phase    [2];
+
+  assign look_phase[0] = phase_q;
+  assign look_phase[1] = odd_phase_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      look_valid_q <= 1'b0;
+    end else begin
+      look_valid_q <= rd_data_valid_i && active_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    look_word_q <= returned_q;
+    look_sample_q[0] <= rd_data_i[31:0];
+    look_sample_q[1] <= rd_data_i[63:32];
+    for (int unsigned h = 0; h < 2; h++) begin
+      look_quarter_q[h] <= look_phase[h][7:6];
+      for (int unsigned k = 0; k < QUARTERS; k++) begin
+        look_cos_q[h][k] <= ctr_tables_pkg::rotation_cos({2'(k), look_phase[h][5:0]});
+        look_sin_q[h][k] <= ctr_tables_pkg::rotation_sin({2'(k), look_phase[h][5:0]});
+      end
+    end
+  end
+
+  // Pick the quarter
   logic                       take_valid_q;
   logic        [ WORDS_W-1:0] take_word_q;
   iq_t                        take_sample_q[2];
@@ -102,18 +143,17 @@ module ctr_corr_load
     if (!rst_ni) begin
       take_valid_q <= 1'b0;
     end else begin
-      take_valid_q <= rd_data_valid_i && active_q;
+      take_valid_q <= look_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    take_word_q <= returned_q;
-    take_sample_q[0] <= rd_data_i[31:0];
-    take_sample_q[1] <= rd_data_i[63:32];
-    take_cos_q[0] <= ctr_tables_pkg::rotation_cos(phase_q);
-    take_sin_q[0] <= ctr_tables_pkg::rotation_sin(phase_q);
-    take_cos_q[1] <= ctr_tables_pkg::rotation_cos(phase_q + bin_q);
-    take_sin_q[1] <= ctr_tables_pkg::rotation_sin(phase_q + bin_q);
+    take_word_q   <= look_word_q;
+    take_sample_q <= look_sample_q;
+    for (int unsigned h = 0; h < 2; h++) begin
+      take_cos_q[h] <= look_cos_q[h][look_quarter_q[h]];
+      take_sin_q[h] <= look_sin_q[h][look_quarter_q[h]];
+    end
   end
 
   // Rotate each sample by minus its phase

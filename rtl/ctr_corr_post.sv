@@ -45,7 +45,7 @@ module ctr_corr_post
 
   localparam int unsigned CORDIC_W = 30;
   localparam int unsigned ANGLE_W = 16;
-  localparam int unsigned CORDIC_LATENCY = ANGLE_W + 4;
+  localparam int unsigned CORDIC_LATENCY = 2 * ANGLE_W + 6;
   localparam int unsigned LENGTH_W = $clog2(VECTOR_W + 1);
   localparam int unsigned MAG_W = SUM_W + 1;
   localparam int unsigned LOG2_W = 64;
@@ -113,15 +113,20 @@ module ctr_corr_post
     end
   end
 
+  // Shift left by CORDIC_W - 1 first, so that one right shift by the length
+  // serves both directions
+  localparam int unsigned RAISED_W = VECTOR_W + CORDIC_W - 1;
+
+  logic signed [RAISED_W-1:0] raised_i;
+  logic signed [RAISED_W-1:0] raised_q;
+
+  assign raised_i = {vector_i_i, (CORDIC_W - 1)'(0)};
+  assign raised_q = {vector_q_i, (CORDIC_W - 1)'(0)};
+
   always_ff @(posedge clk_i) begin
-    length_q <= length;
-    if (length_q < LENGTH_W'(CORDIC_W)) begin
-      scaled_i_q <= CORDIC_W'(vector_i_i <<< (LENGTH_W'(CORDIC_W - 1) - length_q));
-      scaled_q_q <= CORDIC_W'(vector_q_i <<< (LENGTH_W'(CORDIC_W - 1) - length_q));
-    end else begin
-      scaled_i_q <= CORDIC_W'(vector_i_i >>> (length_q - LENGTH_W'(CORDIC_W - 1)));
-      scaled_q_q <= CORDIC_W'(vector_q_i >>> (length_q - LENGTH_W'(CORDIC_W - 1)));
-    end
+    length_q   <= length;
+    scaled_i_q <= CORDIC_W'(raised_i >>> length_q);
+    scaled_q_q <= CORDIC_W'(raised_q >>> length_q);
   end
 
   // Feed the four vectors to the CORDIC

@@ -17,6 +17,22 @@ module ctr_div #(
 
   localparam int unsigned REM_W = D_W + 2;
   localparam int unsigned LATENCY = N_W;
+  localparam int unsigned LOW_W = REM_W / 2;
+  localparam int unsigned HIGH_W = REM_W - LOW_W;
+
+  // Add with a carry in, picking the upper half by the carry of the lower
+  // half. The upper half is summed for both carries, so that the remainder
+  // add and the quotient bit fit one stage.
+  function automatic logic [REM_W-1:0] select_add(input logic [REM_W-1:0] a,
+                                                  input logic [REM_W-1:0] b, input logic carry);
+    logic [LOW_W:0] low;
+    logic [HIGH_W-1:0] high_plain;
+    logic [HIGH_W-1:0] high_carry;
+    low = {1'b0, a[LOW_W-1:0]} + {1'b0, b[LOW_W-1:0]} + (LOW_W + 1)'(carry);
+    high_plain = a[REM_W-1:LOW_W] + b[REM_W-1:LOW_W];
+    high_carry = a[REM_W-1:LOW_W] + b[REM_W-1:LOW_W] + HIGH_W'(1);
+    return {low[LOW_W] ? high_carry : high_plain, low[LOW_W-1:0]};
+  endfunction
 
   logic                    valid_q    [N_W+1];
   logic signed [REM_W-1:0] remainder_q[N_W+1];
@@ -43,7 +59,9 @@ module ctr_div #(
 
     // Subtract after a non-negative remainder, add back after a negative one.
     // A zero divisor lets the remainder outgrow its width, so its quotient bits are forced.
-    assign next_remainder = remainder_q[k][REM_W-1] ? shifted + divisor : shifted - divisor;
+    assign next_remainder = $signed(
+        select_add(shifted, remainder_q[k][REM_W-1] ? divisor : ~divisor, !remainder_q[k][REM_W-1])
+    );
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
