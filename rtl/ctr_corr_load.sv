@@ -39,7 +39,7 @@ module ctr_corr_load
 
   logic                     active_q;
   logic       [WORDS_W-1:0] words_q;
-  logic       [        7:0] bin_q;
+  logic       [        6:0] phase_step_q;
   logic       [WORDS_W-1:0] issued_q;
   logic       [WORDS_W-1:0] returned_q;
   logic       [WORDS_W-1:0] written_q;
@@ -55,7 +55,7 @@ module ctr_corr_load
     if (!rst_ni) begin
       active_q <= 1'b0;
       words_q <= '0;
-      bin_q <= '0;
+      phase_step_q <= '0;
       issued_q <= '0;
       returned_q <= '0;
       written_q <= '0;
@@ -66,7 +66,7 @@ module ctr_corr_load
       if (start_i) begin
         active_q <= 1'b1;
         words_q <= words_i;
-        bin_q <= bin_i;
+        phase_step_q <= bin_i[6:0];
         issued_q <= '0;
         returned_q <= '0;
         written_q <= '0;
@@ -83,8 +83,8 @@ module ctr_corr_load
         end
         if (rd_data_valid_i && active_q) begin
           returned_q <= returned_q + 1'b1;
-          phase_q <= phase_q + {bin_q[6:0], 1'b0};
-          odd_phase_q <= odd_phase_q + {bin_q[6:0], 1'b0};
+          phase_q <= phase_q + {phase_step_q, 1'b0};
+          odd_phase_q <= odd_phase_q + {phase_step_q, 1'b0};
         end
         if (pair_valid_o) begin
           written_q <= written_q + 1'b1;
