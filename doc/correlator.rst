@@ -326,9 +326,9 @@ CORDIC
 ~~~~~~
 
 ``ctr_cordic`` returns the angle and scaled magnitude of (*x*, *y*) after
-2 ``ANGLE_W`` + 6 cycles, two for each iteration. It works on (``IN_W`` + 2)-bit signed *x* and *y* and a
-(``ANGLE_W`` + 4)-bit angle *z* in 2\ :sup:`-(ANGLE_W+4)` turn, modulo one
-turn.
+2 ``ANGLE_W`` + 6 cycles, two for each iteration. It works on (``IN_W`` +
+2)-bit signed *x* and *y* and a (``ANGLE_W`` + 4)-bit angle *z* in
+2\ :sup:`-(ANGLE_W+4)` turn, modulo one turn.
 
 #. If *x* < 0, *x* and *y* are negated and *z* = 1/2 turn, else *z* = 0.
 #. For *i* = 0 to ``ANGLE_W`` + 1: if *y* >= 0, then *x* += *y* >> *i*,
