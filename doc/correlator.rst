@@ -309,10 +309,10 @@ Job time
 
 Times are counted from the cycle in which the job handshake completes to the
 first cycle in which the result is valid on its stream. A job without
-correlation takes 3 cycles. A correlated job takes *W* + 16 *M* + 206 cycles
+correlation takes 3 cycles. A correlated job takes *W* + 16 *M* + 246 cycles
 when ``rd_ready_i`` stays high and read data returns 2 cycles after the
 request, as from the window memory. Every cycle in which it holds back a
-pending read adds one. With 64 offsets that is 1,390 cycles, so up to 658
+pending read adds one. With 64 offsets that is 1,430 cycles, so up to 618
 cycles of read stalls fit in the 2,048-cycle budget. Waiting for a full
 result register adds its wait.
 
@@ -349,7 +349,11 @@ Divider
 
 ``ctr_div`` returns floor(``numerator_i`` / ``denominator_i``) after ``N_W``
 cycles, one quotient bit per stage by non-restoring division. A zero
-denominator gives all ones.
+denominator gives all ones. With ``SPLIT`` set, each quotient bit takes two
+stages, the lower half of the remainder add in the first and the upper half
+in the second, and the result comes after 2 ``N_W`` cycles. The correlator sets
+``SPLIT``, because its single-stage remainder add missed the clock at the slow
+corner.
 
 Log2
 ~~~~

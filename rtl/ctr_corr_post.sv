@@ -54,10 +54,10 @@ module ctr_corr_post
   localparam int unsigned DELTA_W = LOG2_OUT_W + 4;
   localparam int unsigned DIV_N_W = 40;
   localparam int unsigned DIV_D_W = SUM_W;
-  localparam int unsigned DIV_LATENCY = DIV_N_W;
+  localparam int unsigned DIV_LATENCY = 2 * DIV_N_W;
   localparam int unsigned MULT_LATENCY = 3;
   localparam int unsigned FREQ_W = 21;
-  localparam int unsigned STEP_W = 7;
+  localparam int unsigned STEP_W = 8;
   localparam logic signed [15:0] DB_PER_OCTAVE = 16'sd12330;
   localparam logic [15:0] DB_RATE = 16'd19070;
 
@@ -428,8 +428,9 @@ module ctr_corr_post
   end
 
   ctr_div #(
-      .N_W(DIV_N_W),
-      .D_W(DIV_D_W)
+      .N_W  (DIV_N_W),
+      .D_W  (DIV_D_W),
+      .SPLIT(1'b1)
   ) u_div (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -445,6 +446,7 @@ module ctr_corr_post
   logic signed [       15:0] fraction_q;
   logic signed [       31:0] resid_q;
   logic        [       32:0] toa_low_q;
+  logic        [ TOA_W-33:0] toa_high_q;
   toa_t                      toa_q;
 
   assign half_step = DIV_N_W'(decim_i) << 5;
@@ -460,14 +462,12 @@ module ctr_corr_post
       end
     end
     if (active_q && at_step(step_q, STEP_FRACTION + 1)) begin
-      resid_q   <= freq_q[FREQ_W-1] ? -32'(div_quotient) : 32'(div_quotient);
+      resid_q <= freq_q[FREQ_W-1] ? -32'(div_quotient) : 32'(div_quotient);
       toa_low_q <= {1'b0, toa_base_q[31:0]} + {1'b0, 32'(fraction_q)};
+      toa_high_q <= toa_base_q[TOA_W-1:32] + {(TOA_W - 32) {fraction_q[15]}};
     end
     if (active_q && at_step(step_q, STEP_FRACTION + 2)) begin
-      toa_q <= {
-        toa_base_q[TOA_W-1:32] + {(TOA_W - 32) {fraction_q[15]}} + (TOA_W - 32)'(toa_low_q[32]),
-        toa_low_q[31:0]
-      };
+      toa_q <= {toa_high_q + (TOA_W - 32)'(toa_low_q[32]), toa_low_q[31:0]};
     end
   end
 

@@ -4,7 +4,9 @@
 
 module ctr_div #(
     parameter int unsigned N_W = 32,
-    parameter int unsigned D_W = 32
+    parameter int unsigned D_W = 32,
+    // Two stages per quotient bit, for a user that cannot fit the remainder add in one
+    parameter bit SPLIT = 1'b0
 ) (
     input  logic           clk_i,
     input  logic           rst_ni,
@@ -16,23 +18,9 @@ module ctr_div #(
 );
 
   localparam int unsigned REM_W = D_W + 2;
-  localparam int unsigned LATENCY = N_W;
+  localparam int unsigned LATENCY = SPLIT ? 2 * N_W : N_W;
   localparam int unsigned LOW_W = REM_W / 2;
   localparam int unsigned HIGH_W = REM_W - LOW_W;
-
-  // Add with a carry in, picking the upper half by the carry of the lower
-  // half. The upper half is summed for both carries, so that the remainder
-  // add and the quotient bit fit one stage.
-  function automatic logic [REM_W-1:0] select_add(input logic [REM_W-1:0] a,
-                                                  input logic [REM_W-1:0] b, input logic carry);
-    logic [LOW_W:0] low;
-    logic [HIGH_W-1:0] high_plain;
-    logic [HIGH_W-1:0] high_carry;
-    low = {1'b0, a[LOW_W-1:0]} + {1'b0, b[LOW_W-1:0]} + (LOW_W + 1)'(carry);
-    high_plain = a[REM_W-1:LOW_W] + b[REM_W-1:LOW_W];
-    high_carry = a[REM_W-1:LOW_W] + b[REM_W-1:LOW_W] + HIGH_W'(1);
-    return {low[LOW_W] ? high_carry : high_plain, low[LOW_W-1:0]};
-  endfunction
 
   logic                    valid_q    [N_W+1];
   logic signed [REM_W-1:0] remainder_q[N_W+1];
@@ -48,7 +36,7 @@ module ctr_div #(
   assign divisor_q[0] = denominator_i;
   assign zero_q[0] = denominator_i == '0;
 
-  // Take one quotient bit a stage, most significant first
+  // Take one quotient bit a stage (two when split), most significant first
   for (genvar k = 0; k < N_W; k++) begin : g_stage
     logic signed [REM_W-1:0] shifted;
     logic signed [REM_W-1:0] divisor;
@@ -59,24 +47,66 @@ module ctr_div #(
 
     // Subtract after a non-negative remainder, add back after a negative one.
     // A zero divisor lets the remainder outgrow its width, so its quotient bits are forced.
-    assign next_remainder = $signed(
-        select_add(shifted, remainder_q[k][REM_W-1] ? divisor : ~divisor, !remainder_q[k][REM_W-1])
-    );
+    if (!SPLIT) begin : g_whole
+      assign next_remainder = remainder_q[k][REM_W-1] ? shifted + divisor : shifted - divisor;
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        valid_q[k+1] <= 1'b0;
-      end else begin
-        valid_q[k+1] <= valid_q[k];
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          valid_q[k+1] <= 1'b0;
+        end else begin
+          valid_q[k+1] <= valid_q[k];
+        end
       end
-    end
 
-    always_ff @(posedge clk_i) begin
-      remainder_q[k+1] <= next_remainder;
-      dividend_q[k+1]  <= dividend_q[k] << 1;
-      quotient_q[k+1]  <= {quotient_q[k][N_W-2:0], zero_q[k] || !next_remainder[REM_W-1]};
-      divisor_q[k+1]   <= divisor_q[k];
-      zero_q[k+1]      <= zero_q[k];
+      always_ff @(posedge clk_i) begin
+        remainder_q[k+1] <= next_remainder;
+        dividend_q[k+1]  <= dividend_q[k] << 1;
+        quotient_q[k+1]  <= {quotient_q[k][N_W-2:0], zero_q[k] || !next_remainder[REM_W-1]};
+        divisor_q[k+1]   <= divisor_q[k];
+        zero_q[k+1]      <= zero_q[k];
+      end
+    end else begin : g_split
+      logic [ REM_W-1:0] operand;
+      logic [   LOW_W:0] low;
+      logic              half_valid_q;
+      logic [   LOW_W:0] low_q;
+      logic [HIGH_W-1:0] high_q;
+      logic [HIGH_W-1:0] addend_q;
+      logic [   N_W-1:0] half_dividend_q;
+      logic [   N_W-1:0] half_quotient_q;
+      logic [   D_W-1:0] half_divisor_q;
+      logic              half_zero_q;
+
+      // Add the lower halves in the first stage and the upper halves in the second
+      assign operand = remainder_q[k][REM_W-1] ? divisor : ~divisor;
+      assign low = {1'b0, shifted[LOW_W-1:0]} + {1'b0, operand[LOW_W-1:0]} +
+                   (LOW_W + 1)'(!remainder_q[k][REM_W-1]);
+      assign next_remainder = {high_q + addend_q + HIGH_W'(low_q[LOW_W]), low_q[LOW_W-1:0]};
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          half_valid_q <= 1'b0;
+          valid_q[k+1] <= 1'b0;
+        end else begin
+          half_valid_q <= valid_q[k];
+          valid_q[k+1] <= half_valid_q;
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        low_q            <= low;
+        high_q           <= shifted[REM_W-1:LOW_W];
+        addend_q         <= operand[REM_W-1:LOW_W];
+        half_dividend_q  <= dividend_q[k] << 1;
+        half_quotient_q  <= quotient_q[k];
+        half_divisor_q   <= divisor_q[k];
+        half_zero_q      <= zero_q[k];
+        remainder_q[k+1] <= next_remainder;
+        dividend_q[k+1]  <= half_dividend_q;
+        quotient_q[k+1]  <= {half_quotient_q[N_W-2:0], half_zero_q || !next_remainder[REM_W-1]};
+        divisor_q[k+1]   <= half_divisor_q;
+        zero_q[k+1]      <= half_zero_q;
+      end
     end
   end
 

@@ -12,6 +12,7 @@ module ctr_arith_tb #(
     parameter int unsigned CORDIC_ANGLE_W = 16,
     parameter int unsigned DIV_N_W = 32,
     parameter int unsigned DIV_D_W = 32,
+    parameter bit DIV_SPLIT = 1'b0,
     parameter int unsigned LOG2_IN_W = 64,
     parameter int unsigned LOG2_FRAC_W = 8
 );
@@ -75,8 +76,9 @@ module ctr_arith_tb #(
   );
 
   ctr_div #(
-      .N_W(DIV_N_W),
-      .D_W(DIV_D_W)
+      .N_W  (DIV_N_W),
+      .D_W  (DIV_D_W),
+      .SPLIT(DIV_SPLIT)
   ) u_div (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
