@@ -73,7 +73,7 @@ module ctr_div #(
       logic [HIGH_W-1:0] high_q;
       logic [HIGH_W-1:0] addend_q;
       logic [   N_W-1:0] half_dividend_q;
-      logic [   N_W-1:0] half_quotient_q;
+      logic [   N_W-2:0] half_quotient_q;
       logic [   D_W-1:0] half_divisor_q;
       logic              half_zero_q;
 
@@ -98,12 +98,12 @@ module ctr_div #(
         high_q           <= shifted[REM_W-1:LOW_W];
         addend_q         <= operand[REM_W-1:LOW_W];
         half_dividend_q  <= dividend_q[k] << 1;
-        half_quotient_q  <= quotient_q[k];
+        half_quotient_q  <= quotient_q[k][N_W-2:0];
         half_divisor_q   <= divisor_q[k];
         half_zero_q      <= zero_q[k];
         remainder_q[k+1] <= next_remainder;
         dividend_q[k+1]  <= half_dividend_q;
-        quotient_q[k+1]  <= {half_quotient_q[N_W-2:0], half_zero_q || !next_remainder[REM_W-1]};
+        quotient_q[k+1]  <= {half_quotient_q, half_zero_q || !next_remainder[REM_W-1]};
         divisor_q[k+1]   <= half_divisor_q;
         zero_q[k+1]      <= half_zero_q;
       end
