@@ -114,6 +114,18 @@ it hits an unmapped address, a management register without ``pprot_i[0]``, a
 channel window of a channel that the page's client does not own, a read-only
 register by a write, or a write whose value the register's rules forbid.
 
+The access is decided on the register state of the first access cycle, and
+read data is taken in that cycle. The side effects of a read (the held high
+word of ``SAMPLE_COUNT_LO`` and ``PPS_LO``, the cleared valid bit of
+``ACQ_STATUS``) happen at the end of it. A write takes effect at the end of
+the second cycle. Two checks use the state of the second cycle instead,
+because the scheduler changes that state without a register write: a
+``BUF_QUOTA`` write against the client's buffers in use and reservation in
+progress, and an ``OWNER`` write against a busy channel. A ``RING_TAIL``
+write is checked against ``HEAD`` as it was in the cycle before the first
+access cycle. ``HEAD`` only grows while the ring is enabled, so a write that
+names a record completed since then is refused and can be repeated.
+
 The address space has five pages of 4 KiB.
 
 .. list-table::
@@ -287,7 +299,8 @@ Offsets are from the page base ``0x1000 * (c + 1)``.
      - ``RING_STATUS``
      - RO
      - [0] enabled, [1] idle, [2] stopped by a bus error, [3] full
-       (``HEAD - TAIL`` equals the ring size)
+       (``HEAD - TAIL`` equals the ring size, with ``HEAD`` sampled two cycles
+       and ``TAIL`` one cycle before the first access cycle)
    * - ``0x010``
      - ``IRQ_STATUS``
      - RW1C
@@ -629,8 +642,9 @@ page are these.
      - Set in the cycle after
    * - 0
      - Any cycle in which the ring is enabled and ``HEAD - TAIL`` is at least
-       ``IRQ_THRESHOLD``. The occupancy is sampled one cycle late, so the bit
-       is set again after a clearing write while the ring stays that full.
+       ``IRQ_THRESHOLD``. ``HEAD`` is sampled two cycles late and ``TAIL`` one
+       cycle late, so the bit is set again after a clearing write while the
+       ring stays that full.
    * - 1
      - The input sample in which the occupancy has been non-zero for
        ``IRQ_TIMEOUT`` consecutive input samples. The count restarts at zero

@@ -134,9 +134,12 @@ module ctr_regs
     peak_t [MAX_PEAKS-1:0] peaks;
   } acq_store_t;
 
-  // Access decode
+  // Access phases
   logic access;
-  logic write;
+  logic decode_cycle;
+  logic complete;
+
+  // Access decode
   logic [2:0] page;
   logic [11:0] offset;
   logic mgmt_page;
@@ -157,11 +160,29 @@ module ctr_regs
   logic value_ok;
   logic refused;
   logic [31:0] read_value;
-  logic accepted_write;
   logic accepted_read;
+  logic plain_read;
+
+  // Access held for the completing cycle
+  logic ready_q;
+  logic held_write_q;
+  logic held_refused_q;
+  logic held_mgmt_q;
+  logic held_client_page_q;
+  client_t held_client_q;
+  logic [11:0] held_offset_q;
+  logic held_chan_window_q;
+  channel_t held_chan_index_q;
+  logic [31:0] read_data_q;
+  client_t held_quota_client;
+  client_t held_ring_client;
+  logic [4:0] held_owner_index;
+  logic buf_quota_short;
+  logic owner_busy;
+  logic late_refused;
+  logic commit;
 
   // Register state
-  logic ready_q;
   logic [31:0] carrier_freq_q;
   logic input_status_q;
   logic [NUM_CLIENTS-1:0][3:0] weight_q;
@@ -189,9 +210,14 @@ module ctr_regs
   // Sums and checks
   logic [8:0] buf_quota_sum;
   logic [4:0] slot_quota_sum;
-  logic [31:0] ring_size;
-  logic [31:0] tail_step;
-  logic [31:0] tail_room;
+  logic [NUM_CLIENTS-1:0][31:0] head_q;
+  logic [NUM_CLIENTS-1:0] ring_enable_last_q;
+  logic [NUM_CLIENTS-1:0][31:0] occupancy_q;
+  logic [NUM_CLIENTS-1:0] ring_full;
+  logic [NUM_CLIENTS-1:0] tail_in_range;
+  logic [NUM_CLIENTS-1:0] threshold_in_range;
+  logic [NUM_CLIENTS-1:0] tail_in_range_q;
+  logic tail_overrun;
   logic [31:0] feature_word;
 
   // Set commands
@@ -221,9 +247,15 @@ module ctr_regs
   logic [NUM_CLIENTS-1:0][CLIENT_IRQ_W-1:0] client_enable;
   logic sample_tick;
 
-  // Decode the address
+  // Split the access phase
+  // The first access cycle decodes and checks the access and holds the result,
+  // and the second writes and answers from the held result. A write thus
+  // never goes from the address pins to register state in one cycle.
   assign access = psel_i && penable_i;
-  assign write = access && pwrite_i;
+  assign decode_cycle = access && !ready_q;
+  assign complete = access && ready_q;
+
+  // Decode the address
   assign page = paddr_i[14:12];
   assign offset = {paddr_i[11:2], 2'b00};
   assign mgmt_page = !paddr_i[15] && page == 3'd0;
@@ -252,9 +284,37 @@ module ctr_regs
     end
   end
 
-  assign ring_size = 32'(1) << ring_q[client].size_log2;
-  assign tail_step = pwdata_i - ring_q[client].tail;
-  assign tail_room = ring_status_i[client].head - ring_q[client].tail;
+
+  // Register the occupancy of each ring
+  // The head copy is two cycles old. The head only grows between enables, so
+  // a stale copy can refuse a tail write but never admits a wrong one. The
+  // copy is zeroed in the first enabled cycle because the ring clears its head
+  // only at the end of that cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+      ring_enable_last_q <= '0;
+      occupancy_q <= '0;
+    end else begin
+      ring_enable_last_q <= ring_enable_q;
+      for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
+        head_q[c] <= ring_enable_q[c] && !ring_enable_last_q[c] ? '0 : ring_status_i[c].head;
+        occupancy_q[c] <= head_q[c] - ring_tail_q[c];
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CLIENTS; c++) begin : g_occupancy
+    assign ring_full[c] = occupancy_q[c] >= 32'(1) << ring_size_q[c];
+
+    assign threshold_in_range[c] = pwdata_i >= 32'd1 && pwdata_i <= 32'(1) << ring_size_q[c];
+
+    // Compare the new tail with the tail and head rather than subtract, to
+    // keep the write data path short. The range wraps when the head has.
+    assign tail_in_range[c] = head_q[c] >= ring_tail_q[c] ?
+        pwdata_i >= ring_tail_q[c] && pwdata_i <= head_q[c] :
+        pwdata_i >= ring_tail_q[c] || pwdata_i <= head_q[c];
+  end
 
   always_comb begin
     feature_word = '0;
@@ -366,7 +426,6 @@ module ctr_regs
             hit = 1'b1;
             value_ok = pwdata_i <= 32'(BUF_QUOTA_TOTAL) &&
                 (pwdata_i == '0 || pwdata_i >= 32'(BUF_QUOTA_MIN)) &&
-                pwdata_i >= 32'(buf_in_use_i[quota_client]) + 32'(quota_hold_i[quota_client]) &&
                 buf_quota_sum - 9'(buf_quota_q[quota_client]) + 9'(pwdata_i[6:0]) <=
                 9'(BUF_QUOTA_TOTAL);
             read_value = 32'(buf_quota_q[quota_client]);
@@ -404,7 +463,7 @@ module ctr_regs
             endcase
           end else if (offset[11:7] == MGMT_OWNER && owner_index < 5'(NUM_CHANNELS)) begin
             hit = 1'b1;
-            value_ok = !chan_enabled[owner_index] && !chan_busy_i[owner_index];
+            value_ok = !chan_enabled[owner_index];
             read_value = 32'(owner_q[owner_index]);
           end
         end
@@ -420,7 +479,6 @@ module ctr_regs
         end
         CLIENT_RING_TAIL: begin
           hit = 1'b1;
-          value_ok = tail_step <= tail_room;
           read_value = ring_q[client].tail;
         end
         CLIENT_RING_CTRL: begin
@@ -434,7 +492,7 @@ module ctr_regs
           read_value[0] = ring_q[client].enable;
           read_value[1] = ring_status_i[client].idle;
           read_value[2] = ring_status_i[client].stopped;
-          read_value[3] = tail_room >= ring_size;
+          read_value[3] = ring_full[client];
         end
         CLIENT_IRQ_STATUS: begin
           hit = 1'b1;
@@ -446,7 +504,7 @@ module ctr_regs
         end
         CLIENT_IRQ_THRESHOLD: begin
           hit = 1'b1;
-          value_ok = pwdata_i >= 32'd1 && pwdata_i <= ring_size;
+          value_ok = threshold_in_range[client];
           read_value = ring_q[client].irq_threshold;
         end
         CLIENT_IRQ_TIMEOUT: begin
@@ -556,21 +614,65 @@ module ctr_regs
 
   assign refused = !hit || (mgmt_page && !protection[0]) ||
       (pwrite_i && (pstrb_i != 4'b1111 || read_only || !value_ok));
-  assign accepted_write = write && !refused;
-  assign accepted_read = access && !pwrite_i && !refused;
+  assign accepted_read = decode_cycle && !pwrite_i && !refused;
 
-  assign pready_o = ready_q;
-  assign pslverr_o = access && refused;
-  assign prdata_o = (access && !pwrite_i && !refused) ? read_value : '0;
+  // Take read side effects from the short decode of a read that is never
+  // refused, to keep the refusal logic off these enables
+  assign plain_read = decode_cycle && !pwrite_i && (client_page || protection[0]);
 
-  // Hold ready from the first cycle after reset
+  // Hold the decoded access
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q <= 1'b0;
+      held_write_q <= 1'b0;
+      held_refused_q <= 1'b0;
+      held_mgmt_q <= 1'b0;
+      held_client_page_q <= 1'b0;
+      held_client_q <= '0;
+      held_offset_q <= '0;
+      held_chan_window_q <= 1'b0;
+      held_chan_index_q <= '0;
+      tail_in_range_q <= '0;
+      read_data_q <= '0;
     end else begin
-      ready_q <= 1'b1;
+      ready_q <= decode_cycle;
+      read_data_q <= accepted_read ? read_value : '0;
+      if (decode_cycle) begin
+        held_write_q <= pwrite_i && !refused;
+        held_refused_q <= refused;
+        held_mgmt_q <= mgmt_page;
+        held_client_page_q <= client_page;
+        held_client_q <= client;
+        held_offset_q <= offset;
+        held_chan_window_q <= chan_window;
+        held_chan_index_q <= chan_index;
+        tail_in_range_q <= tail_in_range;
+      end
     end
   end
+
+  assign held_quota_client = held_offset_q[3:2];
+  assign held_ring_client = held_offset_q[5:4];
+  assign held_owner_index = held_offset_q[6:2];
+
+  // Apply the late checks in the completing cycle
+  // Buffers in use and channel busy change without an APB write, so they are
+  // checked in the cycle of the write itself. The tail range was compared in
+  // the first cycle and is applied here to keep it off the refusal path. Each
+  // late check holds back only the register it guards.
+  assign buf_quota_short = {1'b0, pwdata_i[6:0]} <
+      8'(buf_in_use_i[held_quota_client]) + 8'(quota_hold_i[held_quota_client]);
+  assign owner_busy = held_owner_index < 5'(NUM_CHANNELS) && chan_busy_i[held_owner_index];
+  assign tail_overrun = !tail_in_range_q[held_client_q];
+  assign late_refused = held_write_q &&
+      ((held_mgmt_q && held_offset_q[11:4] == MGMT_BUF_QUOTA && buf_quota_short) ||
+       (held_mgmt_q && held_offset_q[11:7] == MGMT_OWNER && owner_busy) ||
+       (held_client_page_q && held_offset_q == CLIENT_RING_TAIL && tail_overrun));
+  assign commit = complete && held_write_q;
+
+  assign pready_o = ready_q;
+  assign pslverr_o = complete && (held_refused_q || late_refused);
+  assign prdata_o = read_data_q;
 
   // Write the management page
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -582,30 +684,30 @@ module ctr_regs
       owner_q <= '0;
       ring_base_q <= '0;
       ring_size_q <= '{default: 5'(RING_SIZE_LOG2_MIN)};
-    end else if (accepted_write && mgmt_page) begin
-      if (offset == MGMT_CARRIER_FREQ) begin
+    end else if (commit && held_mgmt_q) begin
+      if (held_offset_q == MGMT_CARRIER_FREQ) begin
         carrier_freq_q <= pwdata_i;
       end
-      if (offset[11:4] == MGMT_WEIGHT) begin
-        weight_q[quota_client] <= pwdata_i[3:0];
+      if (held_offset_q[11:4] == MGMT_WEIGHT) begin
+        weight_q[held_quota_client] <= pwdata_i[3:0];
       end
-      if (offset[11:4] == MGMT_BUF_QUOTA) begin
-        buf_quota_q[quota_client] <= pwdata_i[6:0];
+      if (held_offset_q[11:4] == MGMT_BUF_QUOTA && !buf_quota_short) begin
+        buf_quota_q[held_quota_client] <= pwdata_i[6:0];
       end
-      if (offset[11:4] == MGMT_SLOT_QUOTA) begin
-        slot_quota_q[quota_client] <= pwdata_i[3:0];
+      if (held_offset_q[11:4] == MGMT_SLOT_QUOTA) begin
+        slot_quota_q[held_quota_client] <= pwdata_i[3:0];
       end
-      if (offset[11:6] == MGMT_RING && offset[3:2] == RING_BASE_LO) begin
-        ring_base_q[ring_client][31:5] <= pwdata_i[31:5];
+      if (held_offset_q[11:6] == MGMT_RING && held_offset_q[3:2] == RING_BASE_LO) begin
+        ring_base_q[held_ring_client][31:5] <= pwdata_i[31:5];
       end
-      if (offset[11:6] == MGMT_RING && offset[3:2] == RING_BASE_HI) begin
-        ring_base_q[ring_client][AXI_ADDR_W-1:32] <= pwdata_i[AXI_ADDR_W-33:0];
+      if (held_offset_q[11:6] == MGMT_RING && held_offset_q[3:2] == RING_BASE_HI) begin
+        ring_base_q[held_ring_client][AXI_ADDR_W-1:32] <= pwdata_i[AXI_ADDR_W-33:0];
       end
-      if (offset[11:6] == MGMT_RING && offset[3:2] == RING_SIZE) begin
-        ring_size_q[ring_client] <= pwdata_i[4:0];
+      if (held_offset_q[11:6] == MGMT_RING && held_offset_q[3:2] == RING_SIZE) begin
+        ring_size_q[held_ring_client] <= pwdata_i[4:0];
       end
-      if (offset[11:7] == MGMT_OWNER) begin
-        owner_q[owner_index] <= pwdata_i[1:0];
+      if (held_offset_q[11:7] == MGMT_OWNER && !owner_busy) begin
+        owner_q[held_owner_index] <= pwdata_i[1:0];
       end
     end
   end
@@ -618,24 +720,24 @@ module ctr_regs
       ring_threshold_q <= '{default: 32'd1};
       timeout_q <= '0;
       set_rate_q <= '0;
-    end else if (accepted_write && client_page) begin
-      if (offset == CLIENT_RING_TAIL) begin
-        ring_tail_q[client] <= pwdata_i;
+    end else if (commit && held_client_page_q) begin
+      if (held_offset_q == CLIENT_RING_TAIL && !tail_overrun) begin
+        ring_tail_q[held_client_q] <= pwdata_i;
       end
-      if (offset == CLIENT_RING_CTRL) begin
-        ring_enable_q[client] <= pwdata_i[0];
-        if (pwdata_i[0] && !ring_enable_q[client]) begin
-          ring_tail_q[client] <= '0;
+      if (held_offset_q == CLIENT_RING_CTRL) begin
+        ring_enable_q[held_client_q] <= pwdata_i[0];
+        if (pwdata_i[0] && !ring_enable_q[held_client_q]) begin
+          ring_tail_q[held_client_q] <= '0;
         end
       end
-      if (offset == CLIENT_IRQ_THRESHOLD) begin
-        ring_threshold_q[client] <= pwdata_i;
+      if (held_offset_q == CLIENT_IRQ_THRESHOLD) begin
+        ring_threshold_q[held_client_q] <= pwdata_i;
       end
-      if (offset == CLIENT_IRQ_TIMEOUT) begin
-        timeout_q[client] <= pwdata_i;
+      if (held_offset_q == CLIENT_IRQ_TIMEOUT) begin
+        timeout_q[held_client_q] <= pwdata_i;
       end
-      if (offset == CLIENT_SET_RATE) begin
-        set_rate_q[client] <= pwdata_i;
+      if (held_offset_q == CLIENT_SET_RATE) begin
+        set_rate_q[held_client_q] <= pwdata_i;
       end
     end
   end
@@ -645,7 +747,7 @@ module ctr_regs
     if (!rst_ni) begin
       count_high_q <= '0;
       pps_high_q   <= '0;
-    end else if (accepted_read && mgmt_page) begin
+    end else if (plain_read && mgmt_page) begin
       if (offset == MGMT_SAMPLE_COUNT_LO) begin
         count_high_q <= sample_count_i[47:32];
       end
@@ -672,7 +774,7 @@ module ctr_regs
       input_status_q <= 1'b0;
     end else begin
       input_status_q <= input_stall_i ||
-          (input_status_q && !(accepted_write && mgmt_page && offset == MGMT_INPUT_STATUS &&
+          (input_status_q && !(commit && held_mgmt_q && held_offset_q == MGMT_INPUT_STATUS &&
                                pwdata_i[0]));
     end
   end
@@ -694,7 +796,7 @@ module ctr_regs
           acq_q[c].cn0 <= acq_report_i.cn0;
           acq_q[c].handoff_seq <= acq_report_i.handoff_seq;
           acq_q[c].peaks <= acq_report_i.peaks;
-        end else if (accepted_read && client_page && client == client_t'(c) &&
+        end else if (plain_read && client_page && client == client_t'(c) &&
                      offset == CLIENT_ACQ_STATUS) begin
           acq_q[c].valid <= 1'b0;
         end
@@ -704,21 +806,22 @@ module ctr_regs
 
   // Channel windows
   for (genvar n = 0; n < NUM_CHANNELS; n++) begin : g_chan
-    assign chan_write[n] = accepted_write && chan_window && chan_index == channel_t'(n);
+    assign chan_write[n] = commit && held_chan_window_q && held_chan_index_q == channel_t'(n);
 
     ctr_regs_chan u_chan (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .write_i     (chan_write[n]),
-        .index_i     (chan_reg),
-        .wdata_i     (pwdata_i),
-        .rdata_o     (chan_rdata[n]),
-        .busy_i      (chan_busy_i[n]),
-        .epoch_i     (cfg_epoch_valid_i && cfg_epoch_channel_i == channel_t'(n)),
-        .lock_i      (chan_lock_i[n]),
-        .generation_i(chan_generation_i[n]),
-        .cfg_o       (chan_cfg_o[n]),
-        .pending_o   (cfg_pending_o[n])
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .write_i      (chan_write[n]),
+        .write_index_i(held_offset_q[5:2]),
+        .read_index_i (chan_reg),
+        .wdata_i      (pwdata_i),
+        .rdata_o      (chan_rdata[n]),
+        .busy_i       (chan_busy_i[n]),
+        .epoch_i      (cfg_epoch_valid_i && cfg_epoch_channel_i == channel_t'(n)),
+        .lock_i       (chan_lock_i[n]),
+        .generation_i (chan_generation_i[n]),
+        .cfg_o        (chan_cfg_o[n]),
+        .pending_o    (cfg_pending_o[n])
     );
   end
 
@@ -742,19 +845,20 @@ module ctr_regs
     logic clear;
     logic enable_write;
 
-    assign page_write = accepted_write && client_page && client == client_t'(c);
-    assign restart = page_write && (offset == CLIENT_RING_TAIL || offset == CLIENT_RING_CTRL ||
-                                    offset == CLIENT_IRQ_TIMEOUT);
+    assign page_write = commit && held_client_page_q && held_client_q == client_t'(c);
+    assign restart = page_write && ((held_offset_q == CLIENT_RING_TAIL && !tail_overrun) ||
+                                    held_offset_q == CLIENT_RING_CTRL ||
+                                    held_offset_q == CLIENT_IRQ_TIMEOUT);
     assign acq_result = acq_report_valid_i && acq_report_i.client == client_t'(c);
     assign lock_lost = lock_lost_valid_i && owner_q[lock_lost_channel_i] == client_t'(c);
-    assign clear = page_write && offset == CLIENT_IRQ_STATUS;
-    assign enable_write = page_write && offset == CLIENT_IRQ_ENABLE;
+    assign clear = page_write && held_offset_q == CLIENT_IRQ_STATUS;
+    assign enable_write = page_write && held_offset_q == CLIENT_IRQ_ENABLE;
 
     ctr_regs_client u_client (
         .clk_i             (clk_i),
         .rst_ni            (rst_ni),
         .enable_i          (ring_enable_q[c]),
-        .tail_i            (ring_tail_q[c]),
+        .occupancy_i       (occupancy_q[c]),
         .threshold_i       (ring_threshold_q[c]),
         .timeout_i         (timeout_q[c]),
         .status_i          (ring_status_i[c]),
@@ -773,8 +877,8 @@ module ctr_regs
 
   // Management interrupts
   assign mgmt_events = {input_stall_i, pps_latched};
-  assign mgmt_clear = accepted_write && mgmt_page && offset == MGMT_IRQ_STATUS;
-  assign mgmt_enable_write = accepted_write && mgmt_page && offset == MGMT_IRQ_ENABLE;
+  assign mgmt_clear = commit && held_mgmt_q && held_offset_q == MGMT_IRQ_STATUS;
+  assign mgmt_enable_write = commit && held_mgmt_q && held_offset_q == MGMT_IRQ_ENABLE;
 
   ctr_regs_irq #(
       .WIDTH(MGMT_IRQ_W)
@@ -802,12 +906,12 @@ module ctr_regs
   end
 
   // Pass an accepted set command to the scheduler
-  assign set_cmd_valid_o = accepted_write && client_page && offset == CLIENT_SET_CMD;
+  assign set_cmd_valid_o = commit && held_client_page_q && held_offset_q == CLIENT_SET_CMD;
   assign set_cmd_o.op = command_op;
-  assign set_cmd_o.client = client;
+  assign set_cmd_o.client = held_client_q;
   assign set_cmd_o.set = command_set;
   assign set_cmd_o.channel = command_channel;
-  assign set_cmd_o.rate = set_rate_q[client];
+  assign set_cmd_o.rate = set_rate_q[held_client_q];
 
   assign chan_owner_o = owner_q;
   assign carrier_freq_o = carrier_freq_q;
@@ -821,7 +925,9 @@ module ctr_regs
   `CTR_ASSERT(ApbSetupThenAccess, psel_i && !penable_i |=> psel_i && penable_i)
   `CTR_ASSERT(ApbStableInAccess, psel_i && !penable_i |=> $stable(paddr_i) && $stable(pwrite_i)
                                  && $stable(pwdata_i) && $stable(pstrb_i))
-  `CTR_ASSERT(ApbNoWaitState, access |-> pready_o)
+  `CTR_ASSERT(ApbWaitInFirstAccess, psel_i && !penable_i |=> !pready_o)
+  `CTR_ASSERT(ApbReadyInSecondAccess, access && !pready_o |=> pready_o)
+  `CTR_ASSERT(ApbReadyOnlyInAccess, pready_o |-> access)
   `CTR_ASSERT(RefusedReadsZero, pslverr_o |-> prdata_o == '0)
   `CTR_ASSERT(BufQuotaSum, buf_quota_sum <= 9'(BUF_QUOTA_TOTAL))
   `CTR_ASSERT(SlotQuotaSum, slot_quota_sum <= 5'(SLOT_QUOTA_TOTAL))

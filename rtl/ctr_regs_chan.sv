@@ -8,7 +8,8 @@ module ctr_regs_chan
     input  logic               clk_i,
     input  logic               rst_ni,
     input  logic               write_i,
-    input  logic        [ 3:0] index_i,
+    input  logic        [ 3:0] write_index_i,
+    input  logic        [ 3:0] read_index_i,
     input  logic        [31:0] wdata_i,
     output logic        [31:0] rdata_o,
     input  logic               busy_i,
@@ -76,7 +77,7 @@ module ctr_regs_chan
   always_comb begin
     shadow_d = shadow_q;
     if (write_i) begin
-      unique case (index_i)
+      unique case (write_index_i)
         REG_CTRL: begin
           shadow_d.enable = wdata_i[0];
           shadow_d.warm   = wdata_i[1];
@@ -129,7 +130,7 @@ module ctr_regs_chan
         active_q  <= shadow_d;
         pending_q <= 1'b0;
       end else begin
-        if (write_i && index_i != REG_CTRL) begin
+        if (write_i && write_index_i != REG_CTRL) begin
           pending_q <= 1'b1;
         end
         active_q.enable <= shadow_d.enable;
@@ -141,7 +142,7 @@ module ctr_regs_chan
   // Read the shadow
   always_comb begin
     rdata_o = '0;
-    unique case (index_i)
+    unique case (read_index_i)
       REG_CTRL: rdata_o = {30'b0, shadow_q.warm, shadow_q.enable};
       REG_STATUS: begin
         rdata_o[1:0] = lock_i;
@@ -185,7 +186,7 @@ module ctr_regs_chan
 
   // Check the copy rules
   // verilator lint_off SYNCASYNCNET
-  `CTR_ASSERT(StatusNeverWritten, write_i |-> index_i != REG_STATUS)
+  `CTR_ASSERT(StatusNeverWritten, write_i |-> write_index_i != REG_STATUS)
   `CTR_ASSERT(CopyAtEpochOrIdle, copy |-> epoch_i || !busy_i)
   `CTR_ASSERT(ControlFollowsShadow, active_q.enable == shadow_q.enable)
   `CTR_ASSERT(NothingPendingWhenEqual, !pending_q |-> active_q == shadow_q)

@@ -10,7 +10,7 @@ module ctr_regs_client
     input  logic                     clk_i,
     input  logic                     rst_ni,
     input  logic                     enable_i,
-    input  logic         [     31:0] tail_i,
+    input  logic         [     31:0] occupancy_i,
     input  logic         [     31:0] threshold_i,
     input  logic         [     31:0] timeout_i,
     input  ring_status_t             status_i,
@@ -33,30 +33,27 @@ module ctr_regs_client
   localparam int unsigned IRQ_ACQ_RESULT = 4;
   localparam int unsigned IRQ_LOCK_LOST = 5;
 
-  logic [31:0] occupancy_q;
   logic [31:0] wait_count_q;
   logic [31:0] drops_last_q;
   logic [31:0] errors_last_q;
   logic waiting;
   logic [IRQ_W-1:0] events;
 
-  // The head, drop and error counts are the only ring state used here
+  // The drop and error counts are the only ring state used here
   // verilator lint_off UNUSEDSIGNAL
   ring_status_t status;
   assign status  = status_i;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign waiting = enable_i && occupancy_q != '0;
+  assign waiting = enable_i && occupancy_i != '0;
 
   // Track the occupancy and how long it waits
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      occupancy_q   <= '0;
       wait_count_q  <= '0;
       drops_last_q  <= '0;
       errors_last_q <= '0;
     end else begin
-      occupancy_q   <= status.head - tail_i;
       drops_last_q  <= status.drops;
       errors_last_q <= status.errors;
       if (!waiting || restart_i) begin
@@ -70,7 +67,7 @@ module ctr_regs_client
   // Raise the ring events
   always_comb begin
     events = '0;
-    events[IRQ_OCCUPANCY] = enable_i && occupancy_q >= threshold_i;
+    events[IRQ_OCCUPANCY] = enable_i && occupancy_i >= threshold_i;
     events[IRQ_TIMEOUT] = waiting && !restart_i && sample_tick_i && timeout_i != '0 &&
         wait_count_q + 1'b1 == timeout_i;
     events[IRQ_DROP] = status.drops != drops_last_q;

@@ -20,7 +20,7 @@ module ctr_apb_master
     input  logic                  pslverr_i
 );
 
-  // The specification allows no wait states, so a longer wait is an error
+  // Every access has exactly one wait state, so a longer wait is an error
   localparam int unsigned READY_TIMEOUT = 16;
 
   int unsigned passed;
@@ -144,7 +144,7 @@ module ctr_apb_master
   `CTR_ASSERT(apb_enable_needs_select, penable_o |-> psel_o)
   `CTR_ASSERT(apb_access_stable, psel_o && penable_o && !pready_i |=> $stable
                                  ({pwrite_o, paddr_o, pwdata_o, pstrb_o, pprot_o}))
-  `CTR_ASSERT(apb_no_wait_states, psel_o && penable_o |-> pready_i)
+  `CTR_ASSERT(apb_one_wait_state, psel_o && !penable_o |=> !pready_i ##1 pready_i)
   `CTR_ASSERT(apb_response_known, psel_o && penable_o |-> !$isunknown({pready_i, pslverr_i}))
   `CTR_ASSERT(apb_read_data_known, psel_o && penable_o && pready_i && !pwrite_o |-> !$isunknown
                                    (prdata_i))
