@@ -151,6 +151,14 @@
    (((uint32_t)(ref_log2) & 0x7u) << 24))
 #define CTR_LOCK(threshold_8p8, misses) \
   (((uint32_t)(threshold_8p8) & 0xFFFFu) | (((uint32_t)(misses) & 0xFu) << 16))
+#define CTR_GAIN_RATE(gain, shift) \
+  (((uint32_t)(gain) & 0xFFFFu) | (((uint32_t)(shift) & 0x7u) << 16))
+
+/* Limits of the channel registers; values outside them are refused */
+#define CTR_FORMAT_OFFSETS_MIN       10u
+#define CTR_FORMAT_OFFSETS_MAX       64u
+#define CTR_PERIOD_MIN               32768u
+#define CTR_GAIN_RATE_SHIFT_MAX      7u
 
 /* Reset values */
 #define CTR_CARRIER_FREQ_RESET       1600000000u

@@ -117,6 +117,7 @@ module ctr_regs
   // Channel register checked by value
   localparam logic [3:0] CHAN_STATUS = 4'd1;
   localparam logic [3:0] CHAN_FORMAT = 4'd4;
+  localparam logic [3:0] CHAN_PERIOD = 4'd5;
   localparam logic [3:0] CHAN_ACQ = 4'd10;
   localparam logic [3:0] CHAN_LOCK = 4'd12;
 
@@ -578,7 +579,10 @@ module ctr_regs
                 value_ok = pwdata_i[6:0] >= 7'(PREAMBLE_MIN) &&
                     pwdata_i[6:0] <= 7'(PREAMBLE_MAX) &&
                     pwdata_i[16:8] >= 9'(DECIM_MIN) && pwdata_i[16:8] <= 9'(DECIM_MAX) &&
-                    pwdata_i[30:24] >= 7'd3 && pwdata_i[30:24] <= 7'(MAX_OFFSETS);
+                    pwdata_i[30:24] >= 7'(MIN_OFFSETS) && pwdata_i[30:24] <= 7'(MAX_OFFSETS);
+              end
+              CHAN_PERIOD: begin
+                value_ok = pwdata_i >= 32'(PERIOD_MIN);
               end
               CHAN_ACQ: begin
                 value_ok = pwdata_i[2:0] >= 3'd1 &&

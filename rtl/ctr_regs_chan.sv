@@ -108,7 +108,10 @@ module ctr_regs_chan
         end
         REG_GAIN_TIME: shadow_d.gain_time = wdata_i[15:0];
         REG_GAIN_FREQ: shadow_d.gain_freq = wdata_i[15:0];
-        REG_GAIN_RATE: shadow_d.gain_rate = wdata_i[15:0];
+        REG_GAIN_RATE: begin
+          shadow_d.gain_rate = wdata_i[15:0];
+          shadow_d.gain_rate_shift = wdata_i[18:16];
+        end
         default: ;
       endcase
     end
@@ -176,7 +179,10 @@ module ctr_regs_chan
       end
       REG_GAIN_TIME: rdata_o[15:0] = shadow_q.gain_time;
       REG_GAIN_FREQ: rdata_o[15:0] = shadow_q.gain_freq;
-      REG_GAIN_RATE: rdata_o[15:0] = shadow_q.gain_rate;
+      REG_GAIN_RATE: begin
+        rdata_o[15:0]  = shadow_q.gain_rate;
+        rdata_o[18:16] = shadow_q.gain_rate_shift;
+      end
       default: ;
     endcase
   end
