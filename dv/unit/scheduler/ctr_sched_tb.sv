@@ -451,6 +451,7 @@ module ctr_sched_tb
     @(negedge clk);
     penable = 1'b1;
     @(posedge clk);
+    while (pready !== 1'b1) @(posedge clk);
     rdata = prdata;
     error = pslverr;
     @(negedge clk);
