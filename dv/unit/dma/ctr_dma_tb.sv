@@ -319,6 +319,25 @@ module ctr_dma_tb;
     end
   end
 
+  // Present queued records on the falling edge, one a cycle
+  // The record port has this one driver. A send that cleared the valid after
+  // its clock edge, followed at once by a send that set it again, puts two
+  // nonblocking assignments on the valid in one time step, and some
+  // simulators apply the one made inside the task after its timing control
+  // last, which loses the second record.
+  record_t pending[$];
+  client_t pending_client[$];
+
+  always @(negedge clk) begin
+    if (!rst_n || pending.size() == 0) begin
+      record_valid = 1'b0;
+    end else begin
+      record_valid  = 1'b1;
+      record_client = pending_client.pop_front();
+      record        = pending.pop_front();
+    end
+  end
+
   // Stimulus helpers
   task automatic send_record(int c);
     record_t value;
@@ -327,11 +346,9 @@ module ctr_dma_tb;
     value.seq = seq_t'(sent_count[c]);
     sent[c].push_back(value);
     sent_count[c]++;
-    record_valid <= 1'b1;
-    record_client <= client_t'(c);
-    record <= value;
+    pending.push_back(value);
+    pending_client.push_back(client_t'(c));
     @(posedge clk);
-    record_valid <= 1'b0;
   endtask
 
   task automatic idle_cycles(int unsigned count);
@@ -365,7 +382,8 @@ module ctr_dma_tb;
     quiet  = 0;
     while (waited < limit) begin
       logic busy;
-      busy = awvalid || wvalid || bvalid || record_valid || aw_queue.size() > 0;
+      busy = awvalid || wvalid || bvalid || record_valid || pending.size() > 0 ||
+          aw_queue.size() > 0;
       for (int c = 0; c < CLIENTS; c++) begin
         if (b_queue[c].size() > 0) begin
           busy = 1'b1;
@@ -383,9 +401,8 @@ module ctr_dma_tb;
 
   task automatic reset_block();
     rst_n <= 1'b0;
-    record_valid <= 1'b0;
-    record_client <= '0;
-    record <= '0;
+    pending.delete();
+    pending_client.delete();
     for (int c = 0; c < CLIENTS; c++) begin
       ring_cfg[c] <= '0;
       ring_cfg[c].size_log2 <= 5'd4;
@@ -691,6 +708,9 @@ module ctr_dma_tb;
     cycle = 0;
     test_name = "reset";
     rst_n = 1'b0;
+    record_valid = 1'b0;
+    record_client = '0;
+    record = '0;
     if (!$value$plusargs("TEST=%s", only)) begin
       only = "all";
     end
