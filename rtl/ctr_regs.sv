@@ -285,12 +285,11 @@ module ctr_regs
     end
   end
 
-
-  // Register the occupancy of each ring
-  // The head copy is two cycles old. The head only grows between enables, so
-  // a stale copy can refuse a tail write but never admits a wrong one. The
-  // copy is zeroed in the first enabled cycle because the ring clears its head
-  // only at the end of that cycle.
+  // Register each ring's head and occupancy
+  // The head copy lags by one cycle and the occupancy by two. The head only
+  // grows between enables, so a stale copy can refuse a tail write but never
+  // admits a wrong one. The copy is zeroed in the first enabled cycle because
+  // the ring clears its head only at the end of that cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q <= '0;
