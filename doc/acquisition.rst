@@ -7,10 +7,10 @@ per burst builds an offset by bin map with partial matched filters and two
 stages of 16-point FFTs. In the default build (``COMBINE_EN = 1``) up to four
 pipelines run in lock step, one map cell per cycle each, and the combine adds
 the bursts' maps along ramp trajectories of 1 to 17 Doppler rate hypotheses
-spaced 50 Hz/s apart, keeping the best hypothesis of every cell. A
-cell-averaging CFAR then runs along the bin axis of every combined row, and
-the eight strongest detections that are also local maxima are returned with
-the job. A job takes a fixed number of cycles that depends only on its guard
+spaced 50 Hz/s apart, keeping the best hypothesis of every cell. The
+pipelines of bursts the job does not use stay idle. A cell-averaging CFAR
+then runs along the bin axis of every combined row, and the eight strongest
+detections that are also local maxima are returned with the job. A job takes a fixed number of cycles that depends only on its guard
 rows. Snapshots are copied from the window memory into double-buffered local
 copies, so the next job loads while the current one runs.
 
@@ -61,8 +61,10 @@ Jobs and snapshot copies
 
 A job names 1 to 4 snapshot buffers in ``buffer[0]`` to ``buffer[3]``, and
 ``bursts`` (*B*, 1 to 4) says how many are used. Burst *k* is in
-``buffer[k]`` and its first sample was captured at ``first_time[k]``. Burst
-*B* - 1 is the last, and the combined map is placed on its snapshot. The
+``buffer[k]`` and its first sample was captured at ``first_time[k]``, which
+is ``grid_offset[k]`` (*g*\ :sub:`k`) input samples after the start that its
+capture window asked for. Burst *B* - 1 is the last, and the combined map is
+placed on its snapshot. The
 engine also takes ``cfg.preamble``, ``cfg.preamble_len``, ``cfg.decim``
 (*R*), ``guard_rows`` (*G*), ``centre_freq``, ``hypotheses`` and ``cfar``
 from the job, and it returns the whole job with the result. *G* must be
@@ -81,7 +83,7 @@ request and its address are held. Read data returns in request order and is
 always accepted.
 
 The combine coefficients of the job are worked out while its snapshots load.
-They are ready 66 cycles after acceptance, which is before the shortest load
+They are ready 70 cycles after acceptance, which is before the shortest load
 can end. A loaded job starts in the cycle after its last word arrives, or in
 the last cycle of the job ahead of it, whichever is later. A copy is freed
 when its job ends. A job therefore loads while the previous one runs, and
@@ -97,10 +99,16 @@ Map
 Each burst's map has rows *r* = -*G* to 63 + *G*. Row *r* correlates the
 snapshot samples *G* + *r* + *n*, *n* = 0 to 255, with the reference, so the
 map reads samples 0 to 318 + 2\ *G*, which fit the 392-sample buffer for
-every *G* up to 36. Row *r* of the last burst starts at the time the
-scheduler gave as row *r* of the window, because the capture starts *G* rows
-before the window. Rows are produced in increasing order, and the maps of all
-bursts produce the same cell in the same cycle.
+every *G* up to 36. Row *r* of the last burst starts *g*\ :sub:`B-1` input
+samples after the time the scheduler gave as row *r* of the window, because
+the capture asks for a start *G* rows before the window. Rows are produced in
+increasing order, and the maps of all bursts produce the same cell in the
+same cycle.
+
+Only the pipelines of bursts 0 to *B* - 1 run. The pipelines of bursts *B* to
+3 are held idle for the whole job. They read no snapshot copy and deliver no
+cell, and the combine takes zero for their cells and leaves them out of every
+sum.
 
 Wipe
 ~~~~
@@ -243,10 +251,15 @@ from the rate centre, (*h* - 8) × 50 Hz/s, moves the bin.
 A burst of offset δ\ *f* from the centre lies δ\ *f* *T* / *f*\ :sub:`c`
 later in an earlier snapshot, so its row there is larger for a positive
 offset. A positive rate offset gives an earlier burst a lower frequency, so
-its bin there is smaller. The first sample of each snapshot lies up to
-*R* - 1 input samples after the start the scheduler asked for, on the slot's
-own decimation grid. The engine does not know those starts, so a burst on the
-centre trajectory can sit one row apart in two snapshots.
+its bin there is smaller.
+
+The first sample of each snapshot lies *g*\ :sub:`k` input samples (0 to
+*R* - 1) after the start the scheduler asked for, on the slot's own
+decimation grid. A burst on the centre trajectory therefore sits
+*g*\ :sub:`k` input samples earlier in the rows of snapshot *k* than the
+windows alone would place it. The row shift adds the difference
+*g*\ :sub:`B-1` - *g*\ :sub:`k` to the Doppler term, both in input samples,
+and rounds the sum once to the nearest row.
 
 Coefficients
 ~~~~~~~~~~~~
@@ -273,20 +286,29 @@ for each burst *k* = 0 to 3:
    * - Rate step *d*\ :sub:`k`
      - (*t*\ :sub:`k` × *R* × 1,166,016) >> 32, bins per hypothesis with 24
        fraction bits
+   * - Inverse *N*
+     - floor(2\ :sup:`24` / *R*)
+   * - Grid difference Δg\ :sub:`k`
+     - *g*\ :sub:`B-1` - *g*\ :sub:`k`, signed, for *k* < *B*, and 0 for
+       *k* ≥ *B*
+   * - Grid term *c*\ :sub:`k`
+     - (Δg\ :sub:`k` × *N*) >> 8, rows with 16 fraction bits
 
-1,166,016 rate LSBs are 50 Hz/s. The divisor is computed by the shared
-pipelined multiplier and the quotient by the shared divider. For every bin
-and hypothesis:
+1,166,016 rate LSBs are 50 Hz/s. The grid offsets are used as given, also
+when they are not below *R*. The divisor and the grid terms are computed by
+the shared pipelined multiplier, and the quotient and the inverse by the
+shared divider. For every bin and hypothesis:
 
-   Δo\ :sub:`k`\ (*b*) = (*s* × *a*\ :sub:`k` + 2\ :sup:`15`) >> 16,
-   with *s* the signed bin,
+   Δo\ :sub:`k`\ (*b*) = (*s* × *a*\ :sub:`k` + *c*\ :sub:`k` +
+   2\ :sup:`15`) >> 16, with *s* the signed bin,
 
    Δb\ :sub:`k`\ (*h*) = -(((*h* - 8) × *d*\ :sub:`k` + 2\ :sup:`23`) >> 24),
    limited to -3 to +3.
 
-Δo is stepped along the bins by an accumulator that adds *a*\ :sub:`k` per
-bin and restarts at -128 *a*\ :sub:`k` at bin 128. Δb is stepped over the
-hypotheses by an accumulator while the job loads. At *R* = 256 a rate offset
+Δo is stepped along the bins by an accumulator that starts at
+*c*\ :sub:`k` + 2\ :sup:`15` at bin 0, adds *a*\ :sub:`k` per bin and
+restarts at *c*\ :sub:`k` + 2\ :sup:`15` - 128 *a*\ :sub:`k` at bin 128.
+Δb is stepped over the hypotheses by an accumulator while the job loads. At *R* = 256 a rate offset
 of 400 Hz/s over 3 s moves a burst by 2.8 bins, so ±3 bins cover every
 hypothesis.
 
@@ -304,15 +326,24 @@ Partial and blocked cells keep their values and take part in the CFAR means
 and the local-maximum tests of their neighbours, but they are never detected.
 
 The guard was checked for searches away from zero Doppler. Because only the
-offset from the centre moves a burst, *G* = ceil(2,304 / *R*) rows cover an
-offset of 2,304 / *fs* × *f*\ :sub:`c` / *T*, which is 40.96 kHz over a 3 s
-span at 1.5 GHz and 46.4 kHz at 1.7 GHz. Every bin within ±40.96 kHz of the
-search centre is therefore complete for every span up to 3 s and every
-carrier frequency the register accepts. With the centre at 0 this is the
-whole ±40 kHz search. With the centre away from 0, bins more than 40.96 kHz
-from it can be partial over a 3 s span, for example absolute Doppler below
--10.96 kHz with the centre at +30 kHz, and such a search covers them only
-with a shorter span. A longer guard does not fit the 392-sample buffer.
+offset from the centre moves a burst, a bin is complete when its arrival
+shift *e* = δ\ *f* *T* *fs* / *f*\ :sub:`c` input samples, with the grid
+difference added, rounds to at most *G* rows. A grid difference is at most
+*R* - 1 samples, so every bin with \|*e*\| ≤ (*G* - 1/2) *R* is complete
+whatever the grid offsets. With *G* = ceil(2,304 / *R*) this is at least
+2,176 input samples for every *R* (exactly 2,176 at *R* = 256, 2,240 at
+*R* = 128 and 2,272 at *R* = 64). Over a 3 s span, 2,176 samples are an
+offset of 38.7 kHz from the centre at 1.5 GHz and 43.8 kHz at 1.7 GHz.
+
+With the centre at 0 and a 3 s span, the bins near the ±40 kHz edge can
+therefore be partial at carrier frequencies below about 1.55 GHz, and only
+when the grid offsets of two bursts differ by most of *R*. Spans up to 2.9 s
+are complete over the whole ±40 kHz search at every carrier frequency the
+register accepts. With the centre away from 0, bins far from it can be
+partial over a long span, for example absolute Doppler below -8.7 kHz with
+the centre at +30 kHz over 3 s at 1.5 GHz, and such a search covers them
+only with a shorter span. A longer guard does not fit the 392-sample buffer
+at *R* = 64.
 
 Hypotheses
 ~~~~~~~~~~
