@@ -10,9 +10,10 @@ the bursts' maps along ramp trajectories of 1 to 17 Doppler rate hypotheses
 spaced 50 Hz/s apart, keeping the best hypothesis of every cell. The
 pipelines of bursts the job does not use stay idle. A cell-averaging CFAR
 then runs along the bin axis of every combined row, and the eight strongest
-detections that are also local maxima are returned with the job. A job takes a fixed number of cycles that depends only on its guard
-rows. Snapshots are copied from the window memory into double-buffered local
-copies, so the next job loads while the current one runs.
+detections that are also local maxima are returned with the job. A job takes
+a fixed number of cycles that depends only on its guard rows. Snapshots are
+copied from the window memory into double-buffered local copies, so the next
+job loads while the current one runs.
 
 With ``COMBINE_EN = 0`` the engine has one map pipeline, no combine and no
 guard rows. That build is described in `Without the ramp combine`_.
@@ -308,9 +309,9 @@ shared divider. For every bin and hypothesis:
 Δo is stepped along the bins by an accumulator that starts at
 *c*\ :sub:`k` + 2\ :sup:`15` at bin 0, adds *a*\ :sub:`k` per bin and
 restarts at *c*\ :sub:`k` + 2\ :sup:`15` - 128 *a*\ :sub:`k` at bin 128.
-Δb is stepped over the hypotheses by an accumulator while the job loads. At *R* = 256 a rate offset
-of 400 Hz/s over 3 s moves a burst by 2.8 bins, so ±3 bins cover every
-hypothesis.
+Δb is stepped over the hypotheses by an accumulator while the job loads. At
+*R* = 256 a rate offset of 400 Hz/s over 3 s moves a burst by 2.8 bins, so
+±3 bins cover every hypothesis.
 
 Partial cells and the Doppler limit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
