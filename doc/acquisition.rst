@@ -84,7 +84,7 @@ request and its address are held. Read data returns in request order and is
 always accepted.
 
 The combine coefficients of the job are worked out while its snapshots load.
-They are ready 70 cycles after acceptance, which is before the shortest load
+They are ready 78 cycles after acceptance, which is before the shortest load
 can end. A loaded job starts in the cycle after its last word arrives, or in
 the last cycle of the job ahead of it, whichever is later. A copy is freed
 when its job ends. A job therefore loads while the previous one runs, and

@@ -5,7 +5,8 @@
 module ctr_acq_coeff
   import ctr_pkg::*;
 #(
-    parameter int unsigned ROW_STEP_W = 21
+    parameter int unsigned ROW_STEP_W  = 21,
+    parameter int unsigned ROW_START_W = 30
 ) (
     input logic        clk_i,
     input logic        rst_ni,
@@ -14,6 +15,7 @@ module ctr_acq_coeff
     // Job accepted by the loader
     input logic                          start_i,
     input sample_time_t [MAX_BURSTS-1:0] first_time_i,
+    input grid_offset_t [MAX_BURSTS-1:0] grid_offset_i,
     input logic         [           2:0] bursts_i,
     input decim_t                        decim_i,
     input logic         [           5:0] guard_rows_i,
@@ -21,14 +23,15 @@ module ctr_acq_coeff
     input logic signed  [          31:0] centre_freq_i,
 
     // Coefficients, held until the next start
-    output logic                         valid_o,
-    output logic        [           2:0] bursts_o,
-    output logic        [           5:0] guard_o,
-    output logic        [           4:0] hypotheses_o,
-    output logic        [ROW_STEP_W-1:0] row_step_o  [MAX_BURSTS],
-    output logic        [           2:0] select_o    [MAX_BURSTS][MAX_HYPOTHESES],
-    output logic signed [           8:0] bin_low_o,
-    output logic signed [           8:0] bin_high_o
+    output logic                          valid_o,
+    output logic        [            2:0] bursts_o,
+    output logic        [            5:0] guard_o,
+    output logic        [            4:0] hypotheses_o,
+    output logic        [ ROW_STEP_W-1:0] row_step_o  [MAX_BURSTS],
+    output logic signed [ROW_START_W-1:0] row_start_o [MAX_BURSTS],
+    output logic        [            2:0] select_o    [MAX_BURSTS][MAX_HYPOTHESES],
+    output logic signed [            8:0] bin_low_o,
+    output logic signed [            8:0] bin_high_o
 );
 
   localparam int unsigned SPAN_W = 27;
@@ -37,30 +40,37 @@ module ctr_acq_coeff
   localparam int unsigned QUOTIENT_W = 24;
   localparam int unsigned DEN_W = 25;
   localparam int unsigned NUM_W = 40;
+  localparam int unsigned INVERSE_W = 19;
+  localparam int unsigned GRID_W = 9;
   localparam int unsigned A_W = 40;
   localparam int unsigned B_W = 34;
   localparam int unsigned MULT_LATENCY = 5;
+  localparam int unsigned PRODUCT_DELAY = MULT_LATENCY + 1;
+  localparam int unsigned DIVIDE_CYCLES = 2 * QUOTIENT_W;
   localparam int unsigned SHIFT_MAX = 3;
   localparam int unsigned STEP_W = 7;
 
   // Constants of the shift formulas
   localparam logic [NUM_W-1:0] RATE_NUMERATOR = NUM_W'(64'd28_125_000 << 15);
+  localparam logic [NUM_W-1:0] INVERSE_NUMERATOR = NUM_W'(64'd1 << 24);
   localparam logic signed [B_W-1:0] RATE_WORD = B_W'(1_166_016);
   localparam logic signed [A_W-1:0] DOPPLER_LIMIT = A_W'(12_216_795);
+  localparam logic signed [ROW_START_W-1:0] ROW_HALF = ROW_START_W'(1 << 15);
 
-  // Schedule of the shared multiplier and the divider
+  // Schedule of the multiplier, whose operands are registered, and the dividers
+  localparam int unsigned S_INVERSE = 1;
   localparam int unsigned S_SQUARE = 2;
   localparam int unsigned S_SPAN_DECIM = 3;
   localparam int unsigned S_CENTRE = 7;
-  localparam int unsigned S_CARRIER = 8;
-  localparam int unsigned S_LIMIT = 9;
-  localparam int unsigned S_RATE = 10;
-  localparam int unsigned S_DIVIDE = 14;
-  localparam int unsigned S_QUOTIENT = S_DIVIDE + NUM_W;
-  localparam int unsigned S_ROW = S_QUOTIENT + 1;
-  localparam int unsigned S_RANGE = S_LIMIT + MULT_LATENCY + 1;
-  localparam int unsigned S_HYPOTHESIS = S_RATE + MAX_BURSTS + MULT_LATENCY;
-  localparam int unsigned S_DONE = S_ROW + MAX_BURSTS + MULT_LATENCY;
+  localparam int unsigned S_CARRIER = S_SQUARE + PRODUCT_DELAY + 1;
+  localparam int unsigned S_LIMIT = S_CARRIER + 1;
+  localparam int unsigned S_RATE = S_LIMIT + 1;
+  localparam int unsigned S_DIVIDE = S_CARRIER + PRODUCT_DELAY + 1;
+  localparam int unsigned S_GRID = S_INVERSE + DIVIDE_CYCLES + 2;
+  localparam int unsigned S_ROW = S_DIVIDE + DIVIDE_CYCLES + 2;
+  localparam int unsigned S_RANGE = S_LIMIT + PRODUCT_DELAY + 1;
+  localparam int unsigned S_HYPOTHESIS = S_RATE + MAX_BURSTS + PRODUCT_DELAY;
+  localparam int unsigned S_DONE = S_ROW + MAX_BURSTS + PRODUCT_DELAY;
 
   // Latch the job and step through the schedule
   logic                          busy_q;
@@ -72,6 +82,7 @@ module ctr_acq_coeff
   logic signed  [          31:0] centre_q;
   logic         [          31:0] carrier_q;
   sample_time_t [MAX_BURSTS-1:0] first_time_q;
+  grid_offset_t [MAX_BURSTS-1:0] grid_offset_q;
   logic         [           1:0] last_q;
   decim_t                        decim;
 
@@ -90,6 +101,7 @@ module ctr_acq_coeff
       centre_q <= '0;
       carrier_q <= '0;
       first_time_q <= '0;
+      grid_offset_q <= '0;
       last_q <= '0;
     end else if (start_i) begin
       busy_q <= 1'b1;
@@ -103,6 +115,7 @@ module ctr_acq_coeff
       centre_q <= centre_freq_i;
       carrier_q <= carrier_freq_i;
       first_time_q <= first_time_i;
+      grid_offset_q <= grid_offset_i;
       last_q <= 2'(bursts_i - 3'd1);
     end else if (busy_q) begin
       step_q <= step_q + STEP_W'(1);
@@ -117,21 +130,37 @@ module ctr_acq_coeff
   assign guard_o = guard_q;
   assign hypotheses_o = hypotheses_q;
 
-  // Take each burst's span to the last one in two halves
-  logic [24:0] span_low_q[MAX_BURSTS];
-  logic [SPAN_W-1:0] span_q[MAX_BURSTS];
+  // Select the last burst's time and grid offset
+  sample_time_t last_time_q;
+  grid_offset_t last_grid_q;
+
+  always_ff @(posedge clk_i) begin
+    if (busy_q && step_q == STEP_W'(0)) begin
+      last_time_q <= first_time_q[last_q];
+      last_grid_q <= grid_offset_q[last_q];
+    end
+  end
+
+  // Take each burst's span to the last one in two halves, and its grid difference
+  logic        [      24:0] span_low_q [MAX_BURSTS];
+  logic        [SPAN_W-1:0] span_q     [MAX_BURSTS];
+  logic signed [GRID_W-1:0] grid_diff_q[MAX_BURSTS];
 
   for (genvar k = 0; k < MAX_BURSTS; k++) begin : g_span
     logic [23:0] span_high;
 
-    assign span_high = first_time_q[last_q][47:24] - first_time_q[k][47:24] -
-        24'(span_low_q[k][24]);
+    assign span_high = last_time_q[47:24] - first_time_q[k][47:24] - 24'(span_low_q[k][24]);
 
     always_ff @(posedge clk_i) begin
-      if (busy_q && step_q == STEP_W'(0)) begin
-        span_low_q[k] <= {1'b0, first_time_q[last_q][23:0]} - {1'b0, first_time_q[k][23:0]};
-      end
       if (busy_q && step_q == STEP_W'(1)) begin
+        span_low_q[k] <= {1'b0, last_time_q[23:0]} - {1'b0, first_time_q[k][23:0]};
+        grid_diff_q[k] <= (3'(k) >= bursts_q) ? '0 : $signed(
+            {1'b0, last_grid_q}
+        ) - $signed(
+            {1'b0, grid_offset_q[k]}
+        );
+      end
+      if (busy_q && step_q == STEP_W'(2)) begin
         if (3'(k) >= bursts_q) begin
           span_q[k] <= '0;
         end else if (span_high[23:SPAN_W-24] != '0) begin
@@ -146,7 +175,10 @@ module ctr_acq_coeff
   // Feed the shared multiplier from the schedule
   logic signed [        A_W-1:0] mult_a;
   logic signed [        B_W-1:0] mult_b;
+  logic signed [        A_W-1:0] mult_a_q;
+  logic signed [        B_W-1:0] mult_b_q;
   logic signed [    A_W+B_W-1:0] product;
+  logic        [  INVERSE_W-1:0] inverse_q;
   logic        [           17:0] square_q;
   logic        [           35:0] span_decim_q   [MAX_BURSTS];
   logic        [      DEN_W-1:0] den_q;
@@ -175,6 +207,10 @@ module ctr_acq_coeff
         mult_a = A_W'(span_q[k]);
         mult_b = B_W'(quotient_q);
       end
+      if (step_q == STEP_W'(S_GRID + k)) begin
+        mult_a = A_W'(grid_diff_q[k]);
+        mult_b = B_W'(inverse_q);
+      end
     end
     if (step_q == STEP_W'(S_CENTRE)) begin
       mult_a = A_W'(centre_q);
@@ -190,66 +226,147 @@ module ctr_acq_coeff
     end
   end
 
+  // Register the operands, because the step decode and the operand select
+  // take most of a cycle ahead of the first partial-product level.
+  always_ff @(posedge clk_i) begin
+    mult_a_q <= mult_a;
+    mult_b_q <= mult_b;
+  end
+
   ctr_mult #(
       .A_W    (A_W),
       .B_W    (B_W),
       .LATENCY(MULT_LATENCY)
   ) u_mult (
       .clk_i(clk_i),
-      .a_i  (mult_a),
-      .b_i  (mult_b),
+      .a_i  (mult_a_q),
+      .b_i  (mult_b_q),
       .p_o  (product)
   );
 
   // Capture the products as they leave the multiplier
   always_ff @(posedge clk_i) begin
     if (busy_q) begin
-      if (step_q == STEP_W'(S_SQUARE + MULT_LATENCY)) begin
+      if (step_q == STEP_W'(S_SQUARE + PRODUCT_DELAY)) begin
         square_q <= 18'(product);
       end
       for (int k = 0; k < MAX_BURSTS; k++) begin
-        if (step_q == STEP_W'(S_SPAN_DECIM + k + MULT_LATENCY)) begin
+        if (step_q == STEP_W'(S_SPAN_DECIM + k + PRODUCT_DELAY)) begin
           span_decim_q[k] <= 36'(product);
         end
-        if (step_q == STEP_W'(S_RATE + k + MULT_LATENCY)) begin
+        if (step_q == STEP_W'(S_RATE + k + PRODUCT_DELAY)) begin
           rate_step_q[k] <= RATE_STEP_W'(product >>> 32);
         end
-        if (step_q == STEP_W'(S_ROW + k + MULT_LATENCY)) begin
+        if (step_q == STEP_W'(S_ROW + k + PRODUCT_DELAY)) begin
           row_step_o[k] <= ROW_STEP_W'(product >>> 31);
         end
+        if (step_q == STEP_W'(S_GRID + k + PRODUCT_DELAY)) begin
+          row_start_o[k] <= ROW_START_W'(product >>> 8) + ROW_HALF;
+        end
       end
-      if (step_q == STEP_W'(S_CENTRE + MULT_LATENCY)) begin
+      if (step_q == STEP_W'(S_CENTRE + PRODUCT_DELAY)) begin
         centre_decim_q <= 42'(product);
       end
-      if (step_q == STEP_W'(S_CARRIER + MULT_LATENCY)) begin
+      if (step_q == STEP_W'(S_CARRIER + PRODUCT_DELAY)) begin
         den_q <= DEN_W'(product >>> 24);
       end
-      if (step_q == STEP_W'(S_LIMIT + MULT_LATENCY)) begin
+      if (step_q == STEP_W'(S_LIMIT + PRODUCT_DELAY)) begin
         limit_decim_q <= 33'(product);
       end
     end
   end
 
-  // Divide the rate constant by R^2 fc
-  logic             divide_valid;
-  logic [NUM_W-1:0] quotient;
+  // Divide the rate constant by R^2 fc, and 2^24 by R, two cycles a bit
+  logic [DEN_W-1:0] divide_den[2];
+  logic [NUM_W-1:0] divide_num[2];
+  logic [QUOTIENT_W-1:0] divide_quotient[2];
+  logic divide_start[2];
+  logic divide_busy[2];
 
-  ctr_div #(
-      .N_W(NUM_W),
-      .D_W(DEN_W)
-  ) u_div (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .valid_i      (busy_q && step_q == STEP_W'(S_DIVIDE)),
-      .numerator_i  (RATE_NUMERATOR),
-      .denominator_i(den_q),
-      .valid_o      (divide_valid),
-      .quotient_o   (quotient)
-  );
+  assign divide_den[0]   = den_q;
+  assign divide_num[0]   = RATE_NUMERATOR;
+  assign divide_start[0] = busy_q && step_q == STEP_W'(S_DIVIDE);
+  assign divide_den[1]   = DEN_W'(decim_q);
+  assign divide_num[1]   = INVERSE_NUMERATOR;
+  assign divide_start[1] = busy_q && step_q == STEP_W'(S_INVERSE);
+
+  for (genvar d = 0; d < 2; d++) begin : g_divide
+    localparam int unsigned LOW_W = DEN_W / 2;
+    localparam int unsigned HIGH_W = DEN_W + 1 - LOW_W;
+
+    logic [       DEN_W:0] shifted;
+    logic [       LOW_W:0] low_diff_q;
+    logic [      HIGH_W:0] high_diff;
+    logic [       DEN_W:0] shifted_q;
+    logic [     DEN_W-1:0] remainder_q;
+    logic [QUOTIENT_W-1:0] result_q;
+    logic [QUOTIENT_W-1:0] bits_q;
+    logic [     DEN_W-1:0] den_latch_q;
+    logic [           5:0] count_q;
+    logic                  half_q;
+    logic                  saturate_q;
+    logic                  fits;
+    logic [          15:0] num_high;
+
+    // The quotient fits 24 bits exactly when the numerator's top 16 bits are below the divisor
+    assign num_high = divide_num[d][NUM_W-1:QUOTIENT_W];
+    assign fits = divide_den[d][DEN_W-1:16] != '0 || num_high < divide_den[d][15:0];
+
+    assign shifted = {remainder_q, bits_q[QUOTIENT_W-1]};
+    assign high_diff = {1'b0, shifted_q[DEN_W:LOW_W]} - {1'b0, 1'b0, den_latch_q[DEN_W-1:LOW_W]} -
+        (HIGH_W + 1)'(low_diff_q[LOW_W]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        divide_busy[d] <= 1'b0;
+        count_q <= '0;
+        half_q <= 1'b0;
+      end else if (divide_start[d]) begin
+        divide_busy[d] <= 1'b1;
+        count_q <= '0;
+        half_q <= 1'b0;
+      end else if (divide_busy[d]) begin
+        half_q <= !half_q;
+        if (half_q) begin
+          count_q <= count_q + 6'd1;
+          if (count_q == 6'(QUOTIENT_W - 1)) begin
+            divide_busy[d] <= 1'b0;
+          end
+        end
+      end
+    end
+
+    // Subtract the low half first, then the high half with its borrow
+    always_ff @(posedge clk_i) begin
+      if (divide_start[d]) begin
+        remainder_q <= DEN_W'(num_high);
+        bits_q <= divide_num[d][QUOTIENT_W-1:0];
+        den_latch_q <= divide_den[d];
+        saturate_q <= !fits;
+        result_q <= '0;
+      end else if (divide_busy[d] && !half_q) begin
+        shifted_q <= shifted;
+        low_diff_q <= {1'b0, shifted[LOW_W-1:0]} - {1'b0, den_latch_q[LOW_W-1:0]};
+        bits_q <= bits_q << 1;
+      end else if (divide_busy[d]) begin
+        result_q <= {result_q[QUOTIENT_W-2:0], !high_diff[HIGH_W]};
+        if (!high_diff[HIGH_W]) begin
+          remainder_q <= DEN_W'({high_diff[HIGH_W-1:0], low_diff_q[LOW_W-1:0]});
+        end else begin
+          remainder_q <= DEN_W'(shifted_q);
+        end
+      end
+    end
+
+    assign divide_quotient[d] = saturate_q ? '1 : result_q;
+  end
 
   always_ff @(posedge clk_i) begin
-    if (busy_q && step_q == STEP_W'(S_QUOTIENT)) begin
-      quotient_q <= (quotient[NUM_W-1:QUOTIENT_W] != '0) ? '1 : quotient[QUOTIENT_W-1:0];
+    if (busy_q && step_q == STEP_W'(S_ROW - 1)) begin
+      quotient_q <= divide_quotient[0];
+    end
+    if (busy_q && step_q == STEP_W'(S_GRID - 1)) begin
+      inverse_q <= INVERSE_W'(divide_quotient[1]);
     end
   end
 
@@ -320,7 +437,9 @@ module ctr_acq_coeff
   // for a synchronous use of the asynchronous reset. Waive it here only.
   // verilator lint_off SYNCASYNCNET
   // Check the divider timing and the settings
-  `CTR_ASSERT(quotient_on_time, divide_valid |-> busy_q && step_q == STEP_W'(S_QUOTIENT))
+  `CTR_ASSERT(quotient_on_time, busy_q && step_q == STEP_W'(S_ROW - 1) |-> !divide_busy[0])
+  `CTR_ASSERT(inverse_on_time, busy_q && step_q == STEP_W'(S_GRID - 1) |-> !divide_busy[1])
+  `CTR_ASSERT(inverse_fits, busy_q && step_q == STEP_W'(S_GRID) |-> 32'(inverse_q) <= 32'h4_0000)
   `CTR_ASSERT(start_when_idle, start_i |-> !busy_q)
   `CTR_ASSERT(bursts_range, start_i |-> bursts_i >= 3'd1 && bursts_i <= 3'(MAX_BURSTS))
   // verilator lint_on SYNCASYNCNET

@@ -6,20 +6,22 @@ module ctr_acq_combine
   import ctr_pkg::*;
 #(
     parameter int unsigned ROW_W = 8,
-    parameter int unsigned ROW_STEP_W = 21
+    parameter int unsigned ROW_STEP_W = 21,
+    parameter int unsigned ROW_START_W = 30
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     // Job start with its coefficients
-    input logic                         start_i,
-    input logic        [           2:0] bursts_i,
-    input logic        [           5:0] guard_i,
-    input logic        [           4:0] hypotheses_i,
-    input logic        [ROW_STEP_W-1:0] row_step_i  [MAX_BURSTS],
-    input logic        [           2:0] select_i    [MAX_BURSTS][MAX_HYPOTHESES],
-    input logic signed [           8:0] bin_low_i,
-    input logic signed [           8:0] bin_high_i,
+    input logic                          start_i,
+    input logic        [            2:0] bursts_i,
+    input logic        [            5:0] guard_i,
+    input logic        [            4:0] hypotheses_i,
+    input logic        [ ROW_STEP_W-1:0] row_step_i  [MAX_BURSTS],
+    input logic signed [ROW_START_W-1:0] row_start_i [MAX_BURSTS],
+    input logic        [            2:0] select_i    [MAX_BURSTS][MAX_HYPOTHESES],
+    input logic signed [            8:0] bin_low_i,
+    input logic signed [            8:0] bin_high_i,
 
     // Map cells of every burst, in lock step
     input logic             map_valid_i,
@@ -72,6 +74,7 @@ module ctr_acq_combine
   logic        [           5:0] guard_q;
   logic        [           4:0] hypotheses_q;
   logic signed [     ACC_W-1:0] step_q       [MAX_BURSTS];
+  logic signed [     ACC_W-1:0] upper_start_q[MAX_BURSTS];
   logic signed [     ACC_W-1:0] lower_start_q[MAX_BURSTS];
   logic        [           2:0] select_q     [MAX_BURSTS] [MAX_HYPOTHESES];
   logic signed [           8:0] bin_low_q;
@@ -100,7 +103,8 @@ module ctr_acq_combine
     if (start_i) begin
       for (int k = 0; k < MAX_BURSTS; k++) begin
         step_q[k] <= ACC_W'(row_step_i[k]);
-        lower_start_q[k] <= -(ACC_W'(row_step_i[k]) <<< 7);
+        upper_start_q[k] <= ACC_W'(row_start_i[k]);
+        lower_start_q[k] <= ACC_W'(row_start_i[k]) - (ACC_W'(row_step_i[k]) <<< 7);
         for (int h = 0; h < MAX_HYPOTHESES; h++) begin
           select_q[k][h] <= select_i[k][h];
         end
@@ -145,13 +149,13 @@ module ctr_acq_combine
     end
   end
 
-  // Step the row shift of each burst along the signed bins
+  // Step the row shift of each burst along the signed bins, from its grid term
   logic signed [ACC_W-1:0] acc_q[MAX_BURSTS];
 
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < MAX_BURSTS; k++) begin
       if (trigger || (scan_q && bin_q == 8'hFF)) begin
-        acc_q[k] <= '0;
+        acc_q[k] <= upper_start_q[k];
       end else if (scan_q && bin_q == 8'h7F) begin
         acc_q[k] <= lower_start_q[k];
       end else if (scan_q) begin
@@ -184,19 +188,12 @@ module ctr_acq_combine
     end
   end
 
-  // Round the row shift
+  // Take the row shift, already offset by half a row
   logic signed [SHIFT_W-1:0] shift_q[MAX_BURSTS];
-  logic signed [  ACC_W-1:0] rounded[MAX_BURSTS];
-
-  always_comb begin
-    for (int k = 0; k < MAX_BURSTS; k++) begin
-      rounded[k] = acc_q[k] + ACC_W'(1 << 15);
-    end
-  end
 
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < MAX_BURSTS; k++) begin
-      shift_q[k] <= SHIFT_W'(rounded[k] >>> 16);
+      shift_q[k] <= SHIFT_W'(acc_q[k] >>> 16);
     end
   end
 
@@ -257,6 +254,7 @@ module ctr_acq_combine
   ) u_rings (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .enable_i     (enabled_q),
       .write_i      (map_valid_i),
       .write_row_i  (map_row_i),
       .write_bin_i  (map_bin_i),

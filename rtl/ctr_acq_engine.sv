@@ -37,6 +37,7 @@ module ctr_acq_engine
   localparam int unsigned MAPS = COMBINE_EN ? MAX_BURSTS : 1;
   localparam int unsigned ROW_W = 8;
   localparam int unsigned ROW_STEP_W = 21;
+  localparam int unsigned ROW_START_W = 30;
 
   // Load snapshots into the copies
   logic             loaded_valid;
@@ -115,18 +116,32 @@ module ctr_acq_engine
   end
 
   // Build the maps, one pipeline per burst in lock step
+  logic             map_start [MAPS];
+  logic             map_used  [MAPS];
   logic             cell_valid[MAPS];
   logic [ROW_W-1:0] cell_row  [MAPS];
   logic [      7:0] cell_bin  [MAPS];
   logic [     31:0] cell_value[MAPS];
+  logic [     31:0] used_value[MAPS];
 
   for (genvar m = 0; m < MAPS; m++) begin : g_map
+    // Start only the pipelines of the job's bursts, the others read no copy
+    if (MAPS > 1) begin : g_used
+      assign map_start[m] = start && 3'(m) < loaded_job.bursts;
+      assign map_used[m]  = 3'(m) < run_job_q.bursts;
+    end else begin : g_only
+      assign map_start[m] = start;
+      assign map_used[m]  = 1'b1;
+    end
+
+    assign used_value[m] = map_used[m] ? cell_value[m] : '0;
+
     ctr_acq_map #(
         .ROW_W(ROW_W)
     ) u_map (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
-        .start_i       (start),
+        .start_i       (map_start[m]),
         .rows_i        (map_rows),
         .preamble_i    (loaded_job.cfg.preamble),
         .preamble_len_i(loaded_job.cfg.preamble_len),
@@ -150,22 +165,25 @@ module ctr_acq_engine
   logic        comb_busy;
 
   if (COMBINE_EN) begin : g_combine
-    logic        [           2:0] bursts;
-    logic        [           4:0] hypotheses;
-    logic        [ROW_STEP_W-1:0] row_step   [MAX_BURSTS];
-    logic        [           2:0] select     [MAX_BURSTS] [MAX_HYPOTHESES];
-    logic signed [           8:0] bin_low;
-    logic signed [           8:0] bin_high;
+    logic        [            2:0] bursts;
+    logic        [            4:0] hypotheses;
+    logic        [ ROW_STEP_W-1:0] row_step   [MAX_BURSTS];
+    logic signed [ROW_START_W-1:0] row_start  [MAX_BURSTS];
+    logic        [            2:0] select     [MAX_BURSTS] [MAX_HYPOTHESES];
+    logic signed [            8:0] bin_low;
+    logic signed [            8:0] bin_high;
 
     // Work out the coefficients while the snapshots load
     ctr_acq_coeff #(
-        .ROW_STEP_W(ROW_STEP_W)
+        .ROW_STEP_W (ROW_STEP_W),
+        .ROW_START_W(ROW_START_W)
     ) u_coeff (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
         .carrier_freq_i(carrier_freq_i),
         .start_i       (job_valid_i && job_ready_o),
         .first_time_i  (job_i.first_time),
+        .grid_offset_i (job_i.grid_offset),
         .bursts_i      (job_i.bursts),
         .decim_i       (job_i.cfg.decim),
         .guard_rows_i  (job_i.guard_rows),
@@ -176,14 +194,16 @@ module ctr_acq_engine
         .guard_o       (coeff_guard),
         .hypotheses_o  (hypotheses),
         .row_step_o    (row_step),
+        .row_start_o   (row_start),
         .select_o      (select),
         .bin_low_o     (bin_low),
         .bin_high_o    (bin_high)
     );
 
     ctr_acq_combine #(
-        .ROW_W     (ROW_W),
-        .ROW_STEP_W(ROW_STEP_W)
+        .ROW_W      (ROW_W),
+        .ROW_STEP_W (ROW_STEP_W),
+        .ROW_START_W(ROW_START_W)
     ) u_combine (
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
@@ -192,13 +212,14 @@ module ctr_acq_engine
         .guard_i          (coeff_guard),
         .hypotheses_i     (hypotheses),
         .row_step_i       (row_step),
+        .row_start_i      (row_start),
         .select_i         (select),
         .bin_low_i        (bin_low),
         .bin_high_i       (bin_high),
         .map_valid_i      (cell_valid[0]),
         .map_row_i        (cell_row[0]),
         .map_bin_i        (cell_bin[0]),
-        .map_value_i      (cell_value),
+        .map_value_i      (used_value),
         .cell_valid_o     (comb_valid),
         .cell_row_o       (comb_row),
         .cell_bin_o       (comb_bin),
@@ -213,7 +234,7 @@ module ctr_acq_engine
     assign comb_valid = cell_valid[0];
     assign comb_row = cell_row[0][5:0];
     assign comb_bin = cell_bin[0];
-    assign comb_value = cell_value[0];
+    assign comb_value = used_value[0];
     assign comb_hypothesis = 5'd8;
     assign comb_blocked = 1'b0;
     assign comb_busy = 1'b0;
@@ -278,6 +299,9 @@ module ctr_acq_engine
   `CTR_ASSERT(cfar_done, run_q && cycle_q == last_cycle_q |-> !cfar_busy && !comb_busy)
   `CTR_ASSERT(detect_in_job, det_valid |-> run_q)
   `CTR_ASSERT(start_loaded, start |-> loaded_valid)
+  for (genvar m = 0; m < MAPS; m++) begin : g_idle
+    `CTR_ASSERT(unused_map_idle, run_q && !map_used[m] |-> !snap_re[m] && !cell_valid[m])
+  end
   // verilator lint_on SYNCASYNCNET
 
 endmodule

@@ -10,8 +10,9 @@ module ctr_acq_rings
     parameter int unsigned SLOT_W = 7,
     parameter int unsigned WINDOW = 8
 ) (
-    input logic clk_i,
-    input logic rst_ni,
+    input logic              clk_i,
+    input logic              rst_ni,
+    input logic [BURSTS-1:0] enable_i,
 
     // Map cells of every burst, in lock step
     input logic             write_i,
@@ -61,10 +62,10 @@ module ctr_acq_rings
           .DEPTH(RING_ROWS * WORDS)
       ) u_bank (
           .clk_i  (clk_i),
-          .we_i   (write_i && write_bin_i[2:0] == 3'(j)),
+          .we_i   (enable_i[k] && write_i && write_bin_i[2:0] == 3'(j)),
           .waddr_i(ADDR_W'({write_slot, write_bin_i[7:3]})),
           .wdata_i(write_value_i[k]),
-          .re_i   (read_i),
+          .re_i   (enable_i[k] && read_i),
           .raddr_i(ADDR_W'({read_slot_i[k], read_word[j]})),
           .rdata_o(bank_data[j])
       );

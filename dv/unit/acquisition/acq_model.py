@@ -245,6 +245,10 @@ def coefficients(job, carrier_freq):
     quotient = (SAMPLE_RATE << 15) // denominator if denominator else (1 << 40) - 1
     quotient = min(quotient, (1 << 24) - 1)
     row_step = [(t * quotient) >> 31 for t in span]
+    inverse = (1 << 24) // decim
+    grid = [job.get(f"grid_offset{k}", 0) for k in range(MAX_BURSTS)]
+    grid_diff = [grid[last] - grid[k] if k < bursts else 0 for k in range(MAX_BURSTS)]
+    grid_term = [(diff * inverse) >> 8 for diff in grid_diff]
     rate_step = [(t * decim * RATE_STEP) >> 32 for t in span]
     bin_shift = np.zeros((MAX_BURSTS, MAX_HYPOTHESES), dtype=np.int64)
     for k in range(MAX_BURSTS):
@@ -258,6 +262,7 @@ def coefficients(job, carrier_freq):
     return {
         "bursts": bursts, "guard": guard, "hypotheses": hypotheses, "span": span,
         "quotient": quotient, "row_step": row_step, "rate_step": rate_step,
+        "inverse": inverse, "grid_term": grid_term,
         "bin_shift": bin_shift, "bin_low": bin_low, "bin_high": bin_high,
     }
 
@@ -267,9 +272,9 @@ def signed_bins():
     return np.where(b < 128, b, b - MAP_BINS)
 
 
-def row_shift(row_step):
-    """Row shift of every bin for one burst."""
-    return (signed_bins() * row_step + (1 << 15)) >> 16
+def row_shift(row_step, grid_term):
+    """Row shift of every bin for one burst, rounded once."""
+    return (signed_bins() * row_step + grid_term + (1 << 15)) >> 16
 
 
 def combine(maps, coeff):
@@ -281,7 +286,7 @@ def combine(maps, coeff):
     total = np.zeros((MAP_ROWS, MAP_BINS, MAX_HYPOTHESES), dtype=np.int64)
     partial = np.zeros((MAP_ROWS, MAP_BINS), dtype=bool)
     for k in range(coeff["bursts"]):
-        shift = row_shift(coeff["row_step"][k])
+        shift = row_shift(coeff["row_step"][k], coeff["grid_term"][k])
         outside = np.abs(shift) > guard
         partial[:, outside] = True
         source_row = np.clip(rows + guard + shift[None, :, None], 0, maps[k].shape[0] - 1)

@@ -18,10 +18,15 @@ module ctr_acq_engine_tb;
   localparam int unsigned MAX_DETECTIONS = 32768;
   localparam longint unsigned T4_CYCLES = 9_000_000;
 
-  // Clock and reset
+  // Clock and reset. Assert reset with a falling edge ahead of the first clock edge, so that
+  // a random start state is cleared before anything samples it.
   logic clk_i = 1'b0;
-  logic rst_ni = 1'b0;
-  always #1 clk_i = !clk_i;
+  logic rst_ni = 1'b1;
+
+  initial begin
+    #1 rst_ni = 1'b0;
+    #1 forever #1 clk_i = !clk_i;
+  end
 
   // Engine ports
   logic               job_valid;
@@ -240,6 +245,23 @@ module ctr_acq_engine_tb;
                  u_dut.g_map[m].u_map.cell_value_o,
                  expect_map[map_index]
                  ));
+          end
+        end
+      end
+    end
+  end
+
+  // Check that the pipelines of unused bursts read no copy and feed zero to the combine
+  int unsigned idle_errors = 0;
+
+  for (genvar m = 0; m < MAPS; m++) begin : g_check_idle
+    always @(posedge clk_i) begin
+      if (rst_ni && current >= 0 && u_dut.run_q && !u_dut.start && m >= job_bursts[current]) begin
+        if (u_dut.snap_re[m] || u_dut.g_map[m].u_map.cell_valid_o || u_dut.used_value[m] != '0)
+        begin
+          idle_errors++;
+          if (idle_errors <= 10) begin
+            fail($sformatf("job %0d: map %0d of an unused burst is not idle", current, m));
           end
         end
       end
@@ -506,6 +528,7 @@ module ctr_acq_engine_tb;
     if (map_cells == 0) fail("no map cells seen");
     if (COMBINE_EN && combined_cells == 0) fail("no combined cells seen");
     $display("tb: %0d map cells compared, %0d wrong", map_cells, map_errors);
+    $display("tb: %0d cycles with an unused pipeline not idle", idle_errors);
     $display("tb: %0d combined cells compared, %0d wrong", combined_cells, combined_errors);
     $display("tb: %0d detections compared, %0d wrong", detections, detection_errors);
     $display("tb: %0d passed, %0d failed", checks, errors);

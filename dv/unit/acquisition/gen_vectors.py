@@ -17,6 +17,7 @@ JOB_FIELDS = [
     ("channel", 5), ("client", 2), ("generation", 4), ("bursts", 3),
     ("buffer3", 7), ("buffer2", 7), ("buffer1", 7), ("buffer0", 7),
     ("first_time3", 48), ("first_time2", 48), ("first_time1", 48), ("first_time0", 48),
+    ("grid_offset3", 8), ("grid_offset2", 8), ("grid_offset1", 8), ("grid_offset0", 8),
     ("nco_sample_time", 48), ("nco_phase", 32), ("nco_cycles", 32), ("nco_freq", 32),
     ("nco_rate", 32), ("last_close", 48), ("preamble", 64), ("preamble_len", 7),
     ("decim", 9), ("offsets", 7), ("guard_rows", 6), ("centre_freq", 32),
@@ -84,6 +85,7 @@ def random_job(rng, buffer, **fields):
     }
     for k in range(4):
         job[f"first_time{k}"] = int(rng.integers(0, 1 << 48))
+        job[f"grid_offset{k}"] = int(rng.integers(0, 256))
     job.update(fields)
     job["buffer"][job["bursts"] - 1] = buffer
     return job
@@ -174,7 +176,7 @@ def shifted_bursts(rng, job, carrier, row, bin_index, hypothesis, amplitude):
     signed_bin = bin_index - 256 if bin_index >= 128 else bin_index
     parts = []
     for k in range(job["bursts"]):
-        shift = (signed_bin * coeff["row_step"][k] + (1 << 15)) >> 16
+        shift = (signed_bin * coeff["row_step"][k] + coeff["grid_term"][k] + (1 << 15)) >> 16
         delay = coeff["guard"] + row + shift
         tone = (bin_index + coeff["bin_shift"][k][hypothesis]) % model.MAP_BINS
         parts.append(burst(rng, job["preamble"], job["preamble_len"], delay, tone, amplitude))
@@ -187,17 +189,36 @@ EDGE_DECIM = 69
 EDGE_CENTRE = 213_452
 
 
-def combine_job(rng, buffers, bursts, decim, spacing, carrier, **fields):
+def combine_job(rng, buffers, bursts, decim, spacing, carrier, grid=None, **fields):
+    """Job on snapshots `spacing` apart. Without `grid` the window starts jitter and every
+    snapshot starts on its window; with it, snapshot k starts grid[k] samples late."""
     start = int(rng.integers(0, 1 << 47))
     job = random_job(rng, buffers[bursts - 1], bursts=bursts, **fields)
     job["buffer"][:bursts] = buffers[:bursts]
     job["decim"] = decim
     job["guard_rows"] = fields.get("guard_rows", -(-2304 // decim))
     for k in range(4):
-        jitter = int(rng.integers(0, decim)) if k else 0
-        job[f"first_time{k}"] = (start + k * spacing + jitter) % (1 << 48) if k < bursts else 0
+        if grid is None:
+            offset = 0
+            late = int(rng.integers(0, decim)) if k else 0
+        else:
+            offset = grid[k] if k < bursts else 0
+            late = offset
+        job[f"first_time{k}"] = (start + k * spacing + late) % (1 << 48) if k < bursts else 0
+        job[f"grid_offset{k}"] = offset
     job["carrier"] = carrier
     return job
+
+
+def random_grid(rng, decim, bursts):
+    return [int(rng.integers(0, decim)) for _ in range(bursts)]
+
+
+def grid_rows(job, k):
+    """Rows that the grid offsets alone move burst k, rounded half up, from exact fractions."""
+    last = job["bursts"] - 1
+    diff = job[f"grid_offset{last}"] - job[f"grid_offset{k}"]
+    return (2 * diff + job["decim"]) // (2 * job["decim"])
 
 
 def build_combine(rng):
@@ -211,9 +232,38 @@ def build_combine(rng):
         for k in range(job["bursts"]):
             store(words, job["buffer"][k], *snapshot(rng, sigma, parts_per_burst[k]))
 
+    def grid_case(buffers, decim, offset, carrier):
+        """Four bursts whose later snapshots start `offset` samples off the grid."""
+        job = combine_job(rng, buffers, 4, decim, SECOND, carrier, grid=[0] + [offset] * 3,
+                          hypotheses=17, centre_freq=0, threshold=5 * 4096)
+        still = [burst(rng, job["preamble"], job["preamble_len"],
+                       job["guard_rows"] + GRID_ROW + grid_rows(job, k), 0, 1200)
+                 for k in range(4)]
+        moving = shifted_bursts(rng, job, job["carrier"], 20, 30, 11, 700)
+        place(job, [[still[k], moving[k]] for k in range(4)], 600)
+        return job
+
+    def single_case(buffers, decim, row, bin_index):
+        """One burst, whose unused pipelines must stay idle after a four-burst job."""
+        job = combine_job(rng, buffers, 1, decim, SECOND, 1_600_000_000, grid=[decim - 1],
+                          hypotheses=5, centre_freq=doppler_word(-3_000), threshold=5 * 4096)
+        place(job, [[burst(rng, job["preamble"], job["preamble_len"], job["guard_rows"] + row,
+                           bin_index, 1500)]], 600)
+        job["planted"] = (row, bin_index)
+        return job
+
+    # Grid jobs: four bursts, then one burst, in copies not written before
+    jobs.append(("later bursts R / 2 off the grid", grid_case([64, 65, 66, 67], 128, 64,
+                                                              1_600_000_000)))
+    jobs.append(("one burst after four", single_case([68, 69, 70, 71], 80, 12, 20)))
+    jobs.append(("later bursts R - 1 off the grid", grid_case([72, 73, 74, 75], 100, 99,
+                                                              1_500_000_000)))
+    jobs.append(("one burst after four, R = 256", single_case([76, 77, 78, 79], 256, 60, 200)))
+
     # Job 0: four bursts 1 s apart at +400 Hz/s, R = 64, all hypotheses
-    job = combine_job(rng, [24, 25, 26, 27], 4, 64, SECOND, 1_600_000_000, hypotheses=17,
-                      centre_freq=0, threshold=5 * 4096)
+    job = combine_job(rng, [24, 25, 26, 27], 4, 64, SECOND, 1_600_000_000,
+                      grid=random_grid(rng, 64, 4), hypotheses=17, centre_freq=0,
+                      threshold=5 * 4096)
     parts = shifted_bursts(rng, job, job["carrier"], 30, 20, 16, 700)
     place(job, [[p] for p in parts], 600)
     jobs.append(("four bursts at +400 Hz/s, R = 64", job))
@@ -238,13 +288,15 @@ def build_combine(rng):
 
     # Job 3: two bursts 0.9 s apart at -300 Hz/s, R = 200, centre -20 kHz
     job = combine_job(rng, [36, 37, 38, 39], 2, 200, 9 * SECOND // 10, 1_700_000_000,
-                      hypotheses=13, centre_freq=doppler_word(-20_000), threshold=5 * 4096)
+                      grid=random_grid(rng, 200, 2), hypotheses=13,
+                      centre_freq=doppler_word(-20_000), threshold=5 * 4096)
     parts = shifted_bursts(rng, job, job["carrier"], 10, 246, 2, 900)
     place(job, [[p] for p in parts], 600)
     jobs.append(("two bursts at -300 Hz/s, R = 200", job))
 
     # Job 4: three bursts, two satellites in one Doppler bin, bins that wrap
-    job = combine_job(rng, [40, 41, 42, 43], 3, 96, SECOND, 1_600_000_000, hypotheses=17,
+    job = combine_job(rng, [40, 41, 42, 43], 3, 96, SECOND, 1_600_000_000,
+                      grid=random_grid(rng, 96, 3), hypotheses=17,
                       centre_freq=doppler_word(5_000), threshold=5 * 4096)
     first = shifted_bursts(rng, job, job["carrier"], 20, 255, 11, 800)
     second = shifted_bursts(rng, job, job["carrier"], 50, 255, 5, 800)
@@ -275,7 +327,8 @@ def build_combine(rng):
     jobs.append(("snapshots out of order", job))
 
     # Job 8: four bursts 1 s apart at -400 Hz/s, R = 256, bin shifts of three
-    job = combine_job(rng, [56, 57, 58, 59], 4, 256, SECOND, 1_700_000_000, hypotheses=17,
+    job = combine_job(rng, [56, 57, 58, 59], 4, 256, SECOND, 1_700_000_000,
+                      grid=random_grid(rng, 256, 4), hypotheses=17,
                       centre_freq=doppler_word(-35_000), threshold=5 * 4096)
     parts = shifted_bursts(rng, job, job["carrier"], 45, 10, 0, 800)
     place(job, [[p] for p in parts], 600)
@@ -301,8 +354,38 @@ PLANTED_TOP = {
 PLANTED_EDGES = [(0, 3), (63, 250), (30, 0), (45, 255)]
 
 
+GRID_ROW = 50
+GRID_JOBS = 4
+
+
+def check_grid(index, result, job):
+    """Return a complaint if a grid job's bursts do not add in their planted cells."""
+    peaks = result["peaks"]
+    found = [(peak["row"], peak["bin"]) for peak in peaks]
+    if job["bursts"] == 1:
+        if not found or found[0] != (job["planted"]):
+            return f"job {index}: strongest peak {found[:1]}, planted {job['planted']}"
+        return None
+    guard = result["coeff"]["guard"]
+    total = sum(int(m[guard + GRID_ROW + grid_rows(job, k), 0])
+                for k, m in enumerate(result["maps"]))
+    moved = [grid_rows(job, k) for k in range(4)]
+    if moved != [1, 0, 0, 0]:
+        return f"job {index}: grid moves the bursts by {moved} rows"
+    if result["cells"][GRID_ROW, 0] != total or not found or found[0] != (GRID_ROW, 0):
+        return f"job {index}: cell {result['cells'][GRID_ROW, 0]}, sum of bursts {total}, " \
+               f"peaks {found}"
+    if (20, 30) not in found:
+        return f"job {index}: moving burst not found, peaks {found}"
+    return None
+
+
 def check_planted(combine_en, index, result, job):
     """Return a complaint if the model misses a planted burst."""
+    if combine_en:
+        if index < GRID_JOBS:
+            return check_grid(index, result, job)
+        index -= GRID_JOBS
     peaks = result["peaks"]
     found = [(peak["row"], peak["bin"]) for peak in peaks]
     top = PLANTED_TOP.get((combine_en, index))
