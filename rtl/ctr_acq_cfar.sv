@@ -190,17 +190,37 @@ module ctr_acq_cfar
 
   assign below_slot = stage_period_q[0][1:0];
 
+  // Look one cycle ahead at the bin under test
+  logic       first_ahead;
+  logic       last_ahead;
+  logic [1:0] edge_slot;
+
+  assign first_ahead = stage_bin_q[S_TEST-2] == 8'd0;
+  assign last_ahead  = stage_bin_q[S_TEST-2] == 8'hFF;
+  assign edge_slot   = stage_period_q[S_TEST-2][1:0];
+
+  // Shift the neighbours, taking bin 255 of each row before its bin 0 and bin 0
+  // after its bin 255. The wrap is chosen here, a cycle early, to keep its wide
+  // select out of the compares.
+  logic [CELL_W-1:0] next_below_q;
+  logic [CELL_W-1:0] next_cut_q;
+  logic [CELL_W-1:0] next_above_q;
+
   always_ff @(posedge clk_i) begin
     below_q[0] <= row_data[below_slot];
     cut_q[0] <= row_data[below_slot-2'd1];
     above_q[0] <= row_data[below_slot-2'd2];
     cut_side_q[0] <= side_data[below_slot-2'd1];
     cut_side_q[1] <= cut_side_q[0];
-    for (int k = 1; k < 3; k++) begin
-      below_q[k] <= below_q[k-1];
-      cut_q[k]   <= cut_q[k-1];
-      above_q[k] <= above_q[k-1];
-    end
+    below_q[1] <= below_q[0];
+    cut_q[1] <= cut_q[0];
+    above_q[1] <= above_q[0];
+    below_q[2] <= first_ahead ? edge_q[edge_slot] : below_q[1];
+    cut_q[2] <= first_ahead ? edge_q[edge_slot-2'd1] : cut_q[1];
+    above_q[2] <= first_ahead ? edge_q[edge_slot-2'd2] : above_q[1];
+    next_below_q <= last_ahead ? below_first_q : row_data[below_slot];
+    next_cut_q <= last_ahead ? cut_first_q : row_data[below_slot-2'd1];
+    next_above_q <= last_ahead ? above_first_q : row_data[below_slot-2'd2];
     if (stage_bin_q[1] == 8'd0) begin
       below_first_q <= below_q[0];
       cut_first_q   <= cut_q[0];
@@ -208,28 +228,15 @@ module ctr_acq_cfar
     end
   end
 
-  // Add 40-bit words in two halves, the upper half chosen by the lower carry
   localparam int unsigned PREFIX_LOW_W = PREFIX_W / 2;
-
-  function automatic logic [PREFIX_W-1:0] add_split(logic [PREFIX_W-1:0] a, logic [PREFIX_W-1:0] b,
-                                                    logic carry);
-    logic [PREFIX_LOW_W:0] low;
-    logic [PREFIX_W-PREFIX_LOW_W-1:0] high_zero;
-    logic [PREFIX_W-PREFIX_LOW_W-1:0] high_one;
-    low = {1'b0, a[PREFIX_LOW_W-1:0]} + {1'b0, b[PREFIX_LOW_W-1:0]} + (PREFIX_LOW_W + 1)'(carry);
-    high_zero = a[PREFIX_W-1:PREFIX_LOW_W] + b[PREFIX_W-1:PREFIX_LOW_W];
-    high_one = a[PREFIX_W-1:PREFIX_LOW_W] + b[PREFIX_W-1:PREFIX_LOW_W] + 1'b1;
-    return {low[PREFIX_LOW_W] ? high_one : high_zero, low[PREFIX_LOW_W-1:0]};
-  endfunction
+  localparam int unsigned PREFIX_HIGH_W = PREFIX_W - PREFIX_LOW_W;
+  localparam int unsigned NOISE_LOW_W = PREFIX_LOW_W + 3;
 
   // Accumulate the prefix sums of the row below
   logic [         7:0] test_bin;
   logic [         6:0] test_period;
   logic                prefix_valid;
-  logic [PREFIX_W-1:0] prefix_q;
   logic [PREFIX_W-1:0] prefix_base;
-  logic [PREFIX_W-1:0] prefix_sum;
-  logic [PREFIX_W-1:0] prefix_next;
   logic [PREFIX_W-1:0] total_q      [2];
 
   assign test_bin = stage_bin_q[S_TEST-1];
@@ -244,23 +251,50 @@ module ctr_acq_cfar
   end
   assign test_period  = stage_period_q[S_TEST-1];
   assign prefix_valid = stage_valid_q[S_TEST-1];
-  assign prefix_base  = first_bin_q ? '0 : prefix_q;
 
-  // Add the cell first and clear for the first bin after the add
-  assign prefix_sum   = add_split(prefix_q, PREFIX_W'(below_q[1]), 1'b0);
-  assign prefix_next  = first_bin_q ? PREFIX_W'(below_q[1]) : prefix_sum;
+  // Accumulate in two halves, the carry of the lower half entering the upper
+  // one a cycle later, because a 40-bit add does not fit one cycle. The sum
+  // before each cell is the upper half plus that pending carry.
+  logic [PREFIX_LOW_W-1:0] prefix_low_q;
+  logic [PREFIX_HIGH_W-1:0] prefix_high_q;
+  logic prefix_carry_q;
+  logic [PREFIX_LOW_W:0] low_sum;
+  logic [PREFIX_HIGH_W-1:0] high_sum;
+  logic [PREFIX_HIGH_W-1:0] high_whole;
+  logic [PREFIX_W-1:0] cell_wide;
+  logic total_pending_q;
+  logic total_slot_q;
+
+  assign cell_wide = PREFIX_W'(below_q[1]);
+  assign high_whole = prefix_high_q + PREFIX_HIGH_W'(prefix_carry_q);
+  assign low_sum = first_bin_q ? {1'b0, cell_wide[PREFIX_LOW_W-1:0]} :
+      {1'b0, prefix_low_q} + {1'b0, cell_wide[PREFIX_LOW_W-1:0]};
+  assign high_sum = first_bin_q ? cell_wide[PREFIX_W-1:PREFIX_LOW_W] :
+      prefix_high_q + cell_wide[PREFIX_W-1:PREFIX_LOW_W] + PREFIX_HIGH_W'(prefix_carry_q);
+  assign prefix_base = first_bin_q ? '0 : {high_whole, prefix_low_q};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      prefix_q <= '0;
-    end else if (prefix_valid) begin
-      prefix_q <= prefix_next;
+      prefix_low_q <= '0;
+      prefix_high_q <= '0;
+      prefix_carry_q <= 1'b0;
+      total_pending_q <= 1'b0;
+      total_slot_q <= 1'b0;
+    end else begin
+      if (prefix_valid) begin
+        prefix_low_q   <= low_sum[PREFIX_LOW_W-1:0];
+        prefix_carry_q <= low_sum[PREFIX_LOW_W];
+        prefix_high_q  <= high_sum;
+      end
+      total_pending_q <= prefix_valid && last_bin_q;
+      total_slot_q <= test_period[0];
     end
   end
 
+  // Keep the row total a cycle after its last cell, once its carry is in
   always_ff @(posedge clk_i) begin
-    if (prefix_valid && last_bin_q) begin
-      total_q[test_period[0]] <= prefix_next;
+    if (total_pending_q) begin
+      total_q[total_slot_q] <= {high_whole, prefix_low_q};
     end
   end
 
@@ -296,27 +330,50 @@ module ctr_acq_cfar
     wrap_right_q <= tap_addr_q[TAP_RIGHT_END] < tap_addr_q[TAP_RIGHT_START];
   end
 
-  // Sum the two reference windows
-  logic [PREFIX_W-1:0] left_q;
-  logic [PREFIX_W-1:0] right_q;
+  // Register the taps, then sum both windows in halves, the upper half a cycle later
+  logic [PREFIX_W-1:0] total_test;
+  logic [PREFIX_W-1:0] tap_q[TAPS];
   logic [PREFIX_W-1:0] left_wrap_q;
   logic [PREFIX_W-1:0] right_wrap_q;
-  logic [PREFIX_W-1:0] left_sum_q;
-  logic [PREFIX_W-1:0] right_sum_q;
+  logic [PREFIX_W-1:0] terms[6];
+  logic [NOISE_LOW_W-1:0] noise_low;
+  logic [PREFIX_HIGH_W-1:0] noise_high;
+  logic [NOISE_LOW_W-1:0] noise_low_q;
+  logic [PREFIX_HIGH_W-1:0] noise_high_q;
   logic [PREFIX_W-1:0] noise_sum_q;
-  logic [PREFIX_W-1:0] total_test;
-  logic [  CELL_W-1:0] mean_q;
+  logic [CELL_W-1:0] mean_q;
 
   assign total_test = total_q[!stage_period_q[S_TAP-1][0]];
 
+  // Subtract each window's start as its inverse plus one
+  assign terms[0]   = tap_q[TAP_LEFT_END];
+  assign terms[1]   = ~tap_q[TAP_LEFT_START];
+  assign terms[2]   = tap_q[TAP_RIGHT_END];
+  assign terms[3]   = ~tap_q[TAP_RIGHT_START];
+  assign terms[4]   = left_wrap_q;
+  assign terms[5]   = right_wrap_q;
+
+  always_comb begin
+    noise_low  = NOISE_LOW_W'(2);
+    noise_high = '0;
+    for (int k = 0; k < 6; k++) begin
+      noise_low  = noise_low + NOISE_LOW_W'(terms[k][PREFIX_LOW_W-1:0]);
+      noise_high = noise_high + terms[k][PREFIX_W-1:PREFIX_LOW_W];
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    left_q <= tap_data[TAP_LEFT_END] - tap_data[TAP_LEFT_START];
-    right_q <= tap_data[TAP_RIGHT_END] - tap_data[TAP_RIGHT_START];
+    for (int t = 0; t < TAPS; t++) begin
+      tap_q[t] <= tap_data[t];
+    end
     left_wrap_q <= wrap_left_q ? total_test : '0;
     right_wrap_q <= wrap_right_q ? total_test : '0;
-    left_sum_q <= add_split(left_q, left_wrap_q, 1'b0);
-    right_sum_q <= add_split(right_q, right_wrap_q, 1'b0);
-    noise_sum_q <= add_split(left_sum_q, right_sum_q, 1'b0);
+    noise_low_q <= noise_low;
+    noise_high_q <= noise_high;
+    noise_sum_q <= {
+      noise_high_q + PREFIX_HIGH_W'(noise_low_q[NOISE_LOW_W-1:PREFIX_LOW_W]),
+      noise_low_q[PREFIX_LOW_W-1:0]
+    };
     mean_q <= CELL_W'(noise_sum_q >> (ref_log2_q + 3'd1));
   end
 
@@ -342,19 +399,17 @@ module ctr_acq_cfar
   logic [CELL_W-1:0] prev_cut;
   logic [CELL_W-1:0] prev_above;
   logic [CELL_W-1:0] test_value;
-  logic [       1:0] cut_slot;
   logic [       7:0] greater_q;
   logic              first_row_q;
   logic              last_row_q;
 
   assign test_value = cut_q[1];
-  assign cut_slot   = test_period[1:0] - 2'd1;
-  assign next_below = last_bin_q ? below_first_q : below_q[0];
-  assign next_cut   = last_bin_q ? cut_first_q : cut_q[0];
-  assign next_above = last_bin_q ? above_first_q : above_q[0];
-  assign prev_below = first_bin_q ? edge_q[test_period[1:0]] : below_q[2];
-  assign prev_cut   = first_bin_q ? edge_q[cut_slot] : cut_q[2];
-  assign prev_above = first_bin_q ? edge_q[cut_slot-2'd1] : above_q[2];
+  assign next_below = next_below_q;
+  assign next_cut   = next_cut_q;
+  assign next_above = next_above_q;
+  assign prev_below = below_q[2];
+  assign prev_cut   = cut_q[2];
+  assign prev_above = above_q[2];
 
   always_ff @(posedge clk_i) begin
     greater_q[0] <= test_value > prev_above;

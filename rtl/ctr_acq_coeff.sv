@@ -42,8 +42,8 @@ module ctr_acq_coeff
   localparam int unsigned NUM_W = 40;
   localparam int unsigned INVERSE_W = 19;
   localparam int unsigned GRID_W = 9;
-  localparam int unsigned A_W = 40;
-  localparam int unsigned B_W = 34;
+  localparam int unsigned A_W = 33;
+  localparam int unsigned B_W = 28;
   localparam int unsigned MULT_LATENCY = 5;
   localparam int unsigned PRODUCT_DELAY = MULT_LATENCY + 1;
   localparam int unsigned DIVIDE_CYCLES = 2 * QUOTIENT_W;
@@ -53,15 +53,15 @@ module ctr_acq_coeff
   // Constants of the shift formulas
   localparam logic [NUM_W-1:0] RATE_NUMERATOR = NUM_W'(64'd28_125_000 << 15);
   localparam logic [NUM_W-1:0] INVERSE_NUMERATOR = NUM_W'(64'd1 << 24);
-  localparam logic signed [B_W-1:0] RATE_WORD = B_W'(1_166_016);
+  localparam logic signed [A_W-1:0] RATE_WORD = A_W'(1_166_016);
   localparam logic signed [A_W-1:0] DOPPLER_LIMIT = A_W'(12_216_795);
   localparam logic signed [ROW_START_W-1:0] ROW_HALF = ROW_START_W'(1 << 15);
 
   // Schedule of the multiplier, whose operands are registered, and the dividers
   localparam int unsigned S_INVERSE = 1;
   localparam int unsigned S_SQUARE = 2;
-  localparam int unsigned S_SPAN_DECIM = 3;
-  localparam int unsigned S_CENTRE = 7;
+  localparam int unsigned S_RATE_DECIM = 3;
+  localparam int unsigned S_CENTRE = 4;
   localparam int unsigned S_CARRIER = S_SQUARE + PRODUCT_DELAY + 1;
   localparam int unsigned S_LIMIT = S_CARRIER + 1;
   localparam int unsigned S_RATE = S_LIMIT + 1;
@@ -141,32 +141,34 @@ module ctr_acq_coeff
     end
   end
 
-  // Take each burst's span to the last one in two halves, and its grid difference
+  // Take each burst's span to the last one in two halves, then limit it
   logic        [      24:0] span_low_q [MAX_BURSTS];
+  logic        [      23:0] span_high_q[MAX_BURSTS];
   logic        [SPAN_W-1:0] span_q     [MAX_BURSTS];
   logic signed [GRID_W-1:0] grid_diff_q[MAX_BURSTS];
+  logic signed [GRID_W-1:0] grid_last;
+  logic signed [GRID_W-1:0] grid_own   [MAX_BURSTS];
+
+  assign grid_last = $signed({1'b0, last_grid_q});
 
   for (genvar k = 0; k < MAX_BURSTS; k++) begin : g_span
-    logic [23:0] span_high;
-
-    assign span_high = last_time_q[47:24] - first_time_q[k][47:24] - 24'(span_low_q[k][24]);
+    assign grid_own[k] = $signed({1'b0, grid_offset_q[k]});
 
     always_ff @(posedge clk_i) begin
       if (busy_q && step_q == STEP_W'(1)) begin
-        span_low_q[k] <= {1'b0, last_time_q[23:0]} - {1'b0, first_time_q[k][23:0]};
-        grid_diff_q[k] <= (3'(k) >= bursts_q) ? '0 : $signed(
-            {1'b0, last_grid_q}
-        ) - $signed(
-            {1'b0, grid_offset_q[k]}
-        );
+        span_low_q[k]  <= {1'b0, last_time_q[23:0]} - {1'b0, first_time_q[k][23:0]};
+        grid_diff_q[k] <= (3'(k) >= bursts_q) ? '0 : grid_last - grid_own[k];
       end
       if (busy_q && step_q == STEP_W'(2)) begin
+        span_high_q[k] <= last_time_q[47:24] - first_time_q[k][47:24] - 24'(span_low_q[k][24]);
+      end
+      if (busy_q && step_q == STEP_W'(3)) begin
         if (3'(k) >= bursts_q) begin
           span_q[k] <= '0;
-        end else if (span_high[23:SPAN_W-24] != '0) begin
+        end else if (span_high_q[k][23:SPAN_W-24] != '0) begin
           span_q[k] <= '1;
         end else begin
-          span_q[k] <= {span_high[SPAN_W-25:0], span_low_q[k][23:0]};
+          span_q[k] <= {span_high_q[k][SPAN_W-25:0], span_low_q[k][23:0]};
         end
       end
     end
@@ -180,7 +182,7 @@ module ctr_acq_coeff
   logic signed [    A_W+B_W-1:0] product;
   logic        [  INVERSE_W-1:0] inverse_q;
   logic        [           17:0] square_q;
-  logic        [           35:0] span_decim_q   [MAX_BURSTS];
+  logic        [           29:0] rate_decim_q;
   logic        [      DEN_W-1:0] den_q;
   logic signed [           41:0] centre_decim_q;
   logic        [           32:0] limit_decim_q;
@@ -194,18 +196,18 @@ module ctr_acq_coeff
       mult_a = A_W'(decim_q);
       mult_b = B_W'(decim_q);
     end
+    if (step_q == STEP_W'(S_RATE_DECIM)) begin
+      mult_a = RATE_WORD;
+      mult_b = B_W'(decim_q);
+    end
     for (int k = 0; k < MAX_BURSTS; k++) begin
-      if (step_q == STEP_W'(S_SPAN_DECIM + k)) begin
-        mult_a = A_W'(span_q[k]);
-        mult_b = B_W'(decim_q);
-      end
       if (step_q == STEP_W'(S_RATE + k)) begin
-        mult_a = A_W'(span_decim_q[k]);
-        mult_b = RATE_WORD;
+        mult_a = A_W'(rate_decim_q);
+        mult_b = B_W'(span_q[k]);
       end
       if (step_q == STEP_W'(S_ROW + k)) begin
-        mult_a = A_W'(span_q[k]);
-        mult_b = B_W'(quotient_q);
+        mult_a = A_W'(quotient_q);
+        mult_b = B_W'(span_q[k]);
       end
       if (step_q == STEP_W'(S_GRID + k)) begin
         mult_a = A_W'(grid_diff_q[k]);
@@ -217,8 +219,8 @@ module ctr_acq_coeff
       mult_b = B_W'(decim_q);
     end
     if (step_q == STEP_W'(S_CARRIER)) begin
-      mult_a = A_W'(square_q);
-      mult_b = B_W'(carrier_q);
+      mult_a = A_W'(carrier_q);
+      mult_b = B_W'(square_q);
     end
     if (step_q == STEP_W'(S_LIMIT)) begin
       mult_a = DOPPLER_LIMIT;
@@ -250,10 +252,10 @@ module ctr_acq_coeff
       if (step_q == STEP_W'(S_SQUARE + PRODUCT_DELAY)) begin
         square_q <= 18'(product);
       end
+      if (step_q == STEP_W'(S_RATE_DECIM + PRODUCT_DELAY)) begin
+        rate_decim_q <= 30'(product);
+      end
       for (int k = 0; k < MAX_BURSTS; k++) begin
-        if (step_q == STEP_W'(S_SPAN_DECIM + k + PRODUCT_DELAY)) begin
-          span_decim_q[k] <= 36'(product);
-        end
         if (step_q == STEP_W'(S_RATE + k + PRODUCT_DELAY)) begin
           rate_step_q[k] <= RATE_STEP_W'(product >>> 32);
         end

@@ -20,35 +20,74 @@ module ctr_fft_bf #(
   localparam int unsigned OUT_W = IN_W + 1;
   localparam int unsigned HALF_BIT = $clog2(DELAY);
 
+  // Take the input as it is, or rotate the second element of each -j pair
+  logic                    valid;
+  logic signed [OUT_W-1:0] in_re;
+  logic signed [OUT_W-1:0] in_im;
+  logic                    carry;
+
+  if (ROTATE) begin : g_rotate
+    logic        [      3:0] in_position_q;
+    logic                    rotate;
+    logic                    valid_q;
+    logic signed [OUT_W-1:0] in_re_q;
+    logic signed [OUT_W-1:0] in_im_q;
+    logic                    carry_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        in_position_q <= '0;
+        valid_q <= 1'b0;
+      end else begin
+        valid_q <= valid_i;
+        if (valid_i) begin
+          in_position_q <= in_position_q + 4'd1;
+        end
+      end
+    end
+
+    assign rotate = in_position_q[HALF_BIT+1] && in_position_q[HALF_BIT];
+
+    // Register -j x as (im, ~re) with a carry of one, because selecting the
+    // rotation inside the butterfly adds a wide select ahead of its adders.
+    always_ff @(posedge clk_i) begin
+      in_re_q <= rotate ? OUT_W'(im_i) : OUT_W'(re_i);
+      in_im_q <= rotate ? ~OUT_W'(re_i) : OUT_W'(im_i);
+      carry_q <= rotate;
+    end
+
+    assign valid = valid_q;
+    assign in_re = in_re_q;
+    assign in_im = in_im_q;
+    assign carry = carry_q;
+  end else begin : g_plain
+    assign valid = valid_i;
+    assign in_re = OUT_W'(re_i);
+    assign in_im = OUT_W'(im_i);
+    assign carry = 1'b0;
+  end
+
   // Count the frame position
   logic [3:0] position_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       position_q <= '0;
-    end else if (valid_i) begin
+    end else if (valid) begin
       position_q <= position_q + 4'd1;
     end
   end
 
-  // Mark the second element of a pair and the -j quarter
+  // Mark the second element of a pair
   logic second;
-  logic rotate;
 
-  assign second = valid_i && position_q[HALF_BIT];
-  if (ROTATE) begin : g_rotate
-    assign rotate = position_q[HALF_BIT+1];
-  end else begin : g_plain
-    assign rotate = 1'b0;
-  end
+  assign second = valid && position_q[HALF_BIT];
 
   // Hold the first elements and the differences
   logic signed [OUT_W-1:0] delay_re_q[DELAY];
   logic signed [OUT_W-1:0] delay_im_q[DELAY];
   logic signed [OUT_W-1:0] head_re;
   logic signed [OUT_W-1:0] head_im;
-  logic signed [OUT_W-1:0] in_re;
-  logic signed [OUT_W-1:0] in_im;
   logic signed [OUT_W-1:0] sum_re;
   logic signed [OUT_W-1:0] sum_im;
   logic signed [OUT_W-1:0] diff_re;
@@ -56,23 +95,12 @@ module ctr_fft_bf #(
 
   assign head_re = delay_re_q[DELAY-1];
   assign head_im = delay_im_q[DELAY-1];
-  assign in_re   = OUT_W'(re_i);
-  assign in_im   = OUT_W'(im_i);
 
-  // Add the second element, times -j where the frame asks for it
-  always_comb begin
-    if (rotate) begin
-      sum_re  = head_re + in_im;
-      sum_im  = head_im - in_re;
-      diff_re = head_re - in_im;
-      diff_im = head_im + in_re;
-    end else begin
-      sum_re  = head_re + in_re;
-      sum_im  = head_im + in_im;
-      diff_re = head_re - in_re;
-      diff_im = head_im - in_im;
-    end
-  end
+  // Add the second element
+  assign sum_re  = head_re + in_re;
+  assign sum_im  = head_im + in_im + OUT_W'(carry);
+  assign diff_re = head_re - in_re;
+  assign diff_im = head_im - in_im - OUT_W'(carry);
 
   always_ff @(posedge clk_i) begin
     delay_re_q[0] <= second ? diff_re : in_re;
@@ -96,7 +124,7 @@ module ctr_fft_bf #(
     if (!rst_ni) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[DELAY-1:0], valid_i};
+      valid_q <= {valid_q[DELAY-1:0], valid};
     end
   end
 
@@ -106,7 +134,7 @@ module ctr_fft_bf #(
   // for a synchronous use of the asynchronous reset. Waive it here only.
   // verilator lint_off SYNCASYNCNET
   // Check that frames arrive whole
-  `CTR_ASSERT(frame_whole, position_q != 4'd0 |-> valid_i)
+  `CTR_ASSERT(frame_whole, position_q != 4'd0 |-> valid)
   // verilator lint_on SYNCASYNCNET
 
 endmodule

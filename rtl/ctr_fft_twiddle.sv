@@ -21,7 +21,11 @@ module ctr_fft_twiddle #(
   localparam int unsigned PRODUCT_W = IN_W + TWIDDLE_W;
   localparam int unsigned SUM_W = PRODUCT_W + 1;
   localparam int unsigned OUT_W = IN_W + 1;
-  localparam int unsigned LATENCY = MULT_LATENCY + 3;
+  localparam int unsigned LATENCY = MULT_LATENCY + 4;
+  localparam int unsigned LOW_W = 16;
+  localparam int unsigned HIGH_W = IN_W - LOW_W;
+  localparam int unsigned LOW_PRODUCT_W = LOW_W + 1 + TWIDDLE_W;
+  localparam int unsigned HIGH_PRODUCT_W = HIGH_W + TWIDDLE_W;
 
   // Count the frame position
   logic [3:0] position_q;
@@ -74,80 +78,97 @@ module ctr_fft_twiddle #(
     endcase
   end
 
-  // Register operands and twiddle, one copy for each multiplier
-  // Each operand bit feeds dozens of partial-product gates, so the copies keep
-  // the fan-out of one register to a single multiplier.
-  logic signed [IN_W-1:0] re_q[2];
-  logic signed [IN_W-1:0] im_q[2];
-  logic signed [TWIDDLE_W-1:0] cos_q[2];
-  logic signed [TWIDDLE_W-1:0] sin_q[2];
+  // Register operands and twiddle, with the negated twiddle for the products
+  // that are subtracted. Each multiplier then has a twiddle register of its
+  // own, which synthesis cannot merge with another.
+  logic signed [     IN_W-1:0] re_q;
+  logic signed [     IN_W-1:0] im_q;
+  logic signed [TWIDDLE_W-1:0] cos_q;
+  logic signed [TWIDDLE_W-1:0] sin_q;
+  logic signed [TWIDDLE_W-1:0] minus_cos_q;
+  logic signed [TWIDDLE_W-1:0] minus_sin_q;
 
   always_ff @(posedge clk_i) begin
-    for (int k = 0; k < 2; k++) begin
-      re_q[k]  <= re_i;
-      im_q[k]  <= im_i;
-      cos_q[k] <= cos_value;
-      sin_q[k] <= sin_value;
-    end
+    re_q <= re_i;
+    im_q <= im_i;
+    cos_q <= cos_value;
+    sin_q <= sin_value;
+    minus_cos_q <= -cos_value;
+    minus_sin_q <= -sin_value;
   end
 
-  // Multiply by the twiddle
-  logic signed [PRODUCT_W-1:0] re_cos;
-  logic signed [PRODUCT_W-1:0] im_sin;
-  logic signed [PRODUCT_W-1:0] re_sin;
-  logic signed [PRODUCT_W-1:0] im_cos;
+  // Multiply the low 16 bits and the high bits of each operand apart, so that
+  // a twiddle bit drives a single digit row and the first multiplier stage
+  // stays inside the clock.
+  logic signed [LOW_W:0] re_low;
+  logic signed [LOW_W:0] im_low;
+  logic signed [HIGH_W-1:0] re_high;
+  logic signed [HIGH_W-1:0] im_high;
 
-  ctr_mult #(
-      .A_W    (IN_W),
-      .B_W    (TWIDDLE_W),
-      .LATENCY(MULT_LATENCY)
-  ) u_re_cos (
-      .clk_i(clk_i),
-      .a_i  (re_q[0]),
-      .b_i  (cos_q[0]),
-      .p_o  (re_cos)
-  );
+  assign re_low  = $signed({1'b0, re_q[LOW_W-1:0]});
+  assign im_low  = $signed({1'b0, im_q[LOW_W-1:0]});
+  assign re_high = re_q[IN_W-1:LOW_W];
+  assign im_high = im_q[IN_W-1:LOW_W];
 
-  ctr_mult #(
-      .A_W    (IN_W),
-      .B_W    (TWIDDLE_W),
-      .LATENCY(MULT_LATENCY)
-  ) u_im_sin (
-      .clk_i(clk_i),
-      .a_i  (im_q[0]),
-      .b_i  (sin_q[0]),
-      .p_o  (im_sin)
-  );
+  logic signed [LOW_PRODUCT_W-1:0] low_product[4];
+  logic signed [HIGH_PRODUCT_W-1:0] high_product[4];
+  logic signed [LOW_W:0] low_operand[4];
+  logic signed [HIGH_W-1:0] high_operand[4];
+  logic signed [TWIDDLE_W-1:0] twiddle[4];
 
-  ctr_mult #(
-      .A_W    (IN_W),
-      .B_W    (TWIDDLE_W),
-      .LATENCY(MULT_LATENCY)
-  ) u_re_sin (
-      .clk_i(clk_i),
-      .a_i  (re_q[1]),
-      .b_i  (sin_q[1]),
-      .p_o  (re_sin)
-  );
+  // Products re cos, -im sin, re sin and -im cos
+  assign low_operand[0] = re_low;
+  assign low_operand[1] = im_low;
+  assign low_operand[2] = re_low;
+  assign low_operand[3] = im_low;
+  assign high_operand[0] = re_high;
+  assign high_operand[1] = im_high;
+  assign high_operand[2] = re_high;
+  assign high_operand[3] = im_high;
+  assign twiddle[0] = cos_q;
+  assign twiddle[1] = minus_sin_q;
+  assign twiddle[2] = sin_q;
+  assign twiddle[3] = minus_cos_q;
 
-  ctr_mult #(
-      .A_W    (IN_W),
-      .B_W    (TWIDDLE_W),
-      .LATENCY(MULT_LATENCY)
-  ) u_im_cos (
-      .clk_i(clk_i),
-      .a_i  (im_q[1]),
-      .b_i  (cos_q[1]),
-      .p_o  (im_cos)
-  );
+  for (genvar k = 0; k < 4; k++) begin : g_product
+    ctr_mult #(
+        .A_W    (LOW_W + 1),
+        .B_W    (TWIDDLE_W),
+        .LATENCY(MULT_LATENCY)
+    ) u_low (
+        .clk_i(clk_i),
+        .a_i  (low_operand[k]),
+        .b_i  (twiddle[k]),
+        .p_o  (low_product[k])
+    );
 
-  // Combine the products
+    ctr_mult #(
+        .A_W    (HIGH_W),
+        .B_W    (TWIDDLE_W),
+        .LATENCY(MULT_LATENCY)
+    ) u_high (
+        .clk_i(clk_i),
+        .a_i  (high_operand[k]),
+        .b_i  (twiddle[k]),
+        .p_o  (high_product[k])
+    );
+  end
+
+  // Combine the products, the halves first
+  logic signed [LOW_PRODUCT_W:0] low_re_q;
+  logic signed [LOW_PRODUCT_W:0] low_im_q;
+  logic signed [HIGH_PRODUCT_W:0] high_re_q;
+  logic signed [HIGH_PRODUCT_W:0] high_im_q;
   logic signed [SUM_W-1:0] sum_re_q;
   logic signed [SUM_W-1:0] sum_im_q;
 
   always_ff @(posedge clk_i) begin
-    sum_re_q <= SUM_W'(re_cos) - SUM_W'(im_sin);
-    sum_im_q <= SUM_W'(re_sin) + SUM_W'(im_cos);
+    low_re_q  <= (LOW_PRODUCT_W + 1)'(low_product[0]) + (LOW_PRODUCT_W + 1)'(low_product[1]);
+    low_im_q  <= (LOW_PRODUCT_W + 1)'(low_product[2]) - (LOW_PRODUCT_W + 1)'(low_product[3]);
+    high_re_q <= (HIGH_PRODUCT_W + 1)'(high_product[0]) + (HIGH_PRODUCT_W + 1)'(high_product[1]);
+    high_im_q <= (HIGH_PRODUCT_W + 1)'(high_product[2]) - (HIGH_PRODUCT_W + 1)'(high_product[3]);
+    sum_re_q  <= (SUM_W'(high_re_q) <<< LOW_W) + SUM_W'(low_re_q);
+    sum_im_q  <= (SUM_W'(high_im_q) <<< LOW_W) + SUM_W'(low_im_q);
   end
 
   // Round half up and drop the fraction
