@@ -296,9 +296,9 @@ for each burst *k* = 0 to 3:
      - (Δg\ :sub:`k` × *N*) >> 8, rows with 16 fraction bits
 
 1,166,016 rate LSBs are 50 Hz/s. The grid offsets are used as given, also
-when they are not below *R*. The divisor and the grid terms are computed by
-the shared pipelined multiplier, and the quotient and the inverse by the
-shared divider. For every bin and hypothesis:
+when they are not below *R*. The products are formed one at a time by a
+pipelined multiplier, and the quotient and the inverse by two dividers that
+take two cycles per quotient bit. For every bin and hypothesis:
 
    Δo\ :sub:`k`\ (*b*) = (*s* × *a*\ :sub:`k` + *c*\ :sub:`k` +
    2\ :sup:`15`) >> 16, with *s* the signed bin,

@@ -1,7 +1,6 @@
 +incdir+rtl
 rtl/ctr_pkg.sv
 rtl/ctr_mult.sv
-rtl/ctr_div.sv
 rtl/ctr_ram_1r1w.sv
 rtl/ctr_fft_bf.sv
 rtl/ctr_fft_twiddle.sv
