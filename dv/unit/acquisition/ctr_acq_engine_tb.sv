@@ -251,8 +251,23 @@ module ctr_acq_engine_tb;
     end
   end
 
-  // Check that the pipelines of unused bursts read no copy and feed zero to the combine
+  // Check that the pipelines of unused bursts read no copy, feed zero to the combine and
+  // leave their row rings unused
   int unsigned idle_errors = 0;
+
+  if (COMBINE_EN) begin : g_check_rings
+    for (genvar m = 0; m < MAPS; m++) begin : g_ring
+      always @(posedge clk_i) begin
+        if (rst_ni && current >= 0 && u_dut.run_q && !u_dut.start && m >= job_bursts[current] &&
+            u_dut.g_combine.u_combine.enabled_q[m]) begin
+          idle_errors++;
+          if (idle_errors <= 10) begin
+            fail($sformatf("job %0d: row ring %0d of an unused burst is enabled", current, m));
+          end
+        end
+      end
+    end
+  end
 
   for (genvar m = 0; m < MAPS; m++) begin : g_check_idle
     always @(posedge clk_i) begin
