@@ -148,8 +148,12 @@ Snapshot closes
 
 A close with ``aborted`` or ``unsettled`` set does not count, and the job
 captures burst *k* again at the channel's next window. Otherwise the
-scheduler keeps the close's ``first_time`` for burst *k*. After burst *B* - 1
-it also keeps the whole close event, frees the collection's slot, and the job
+scheduler keeps the close's ``first_time`` for burst *k*, together with its
+grid offset, ``first_time`` - ``window.start`` of the close (0 to *R* - 1
+input samples). The grid offset is the distance from the start that the
+snapshot window asked for to the first sample that the slot delivered, and
+the engine uses it to place each burst's rows. After burst *B* - 1 it also
+keeps the whole close event, frees the collection's slot, and the job
 enters the queued state and joins the tail of its client's capture queue.
 
 Skips are counted per client in a counter inside the scheduler. The counter
@@ -263,6 +267,9 @@ The dispatched job has these fields.
      - Buffer of burst *k*, zero for *k* ≥ *B*
    * - ``first_time[k]``
      - ``first_time`` of the snapshot of burst *k*, zero for *k* ≥ *B*
+   * - ``grid_offset[k]``
+     - Grid offset of the snapshot of burst *k* (see `Snapshot closes`_),
+       zero for *k* ≥ *B*
    * - ``last_nco``, ``last_close``
      - ``nco`` and ``close_time`` of the snapshot of burst *B* - 1
    * - ``cfg``
@@ -280,8 +287,15 @@ The dispatched job has these fields.
 Verification and hand-off
 -------------------------
 
-The scheduler takes one engine result at a time and holds the engine's
-result stream until the result has been reported. It checks the first
+The scheduler takes every engine result as soon as it is valid into a
+two-entry verification queue, so the engine can start its next job while
+earlier results wait for the correlator. A queued result keeps its job's
+buffers and kept snapshots until its report. The engine's result stream is
+held only while the queue is full. Results are verified one at a time, in
+the order the engine returned them, and the job's deficit is corrected when
+its result enters the queue.
+
+For each result the scheduler checks the first
 min(``verify_count``, ``count``) peaks in the order of the peak list, which
 is strongest first. Before each check, and again before a hand-off, it
 compares the job's generation with the channel's present generation and the
@@ -308,7 +322,8 @@ values.
    * - ``channel``, ``generation``
      - Those of the job
    * - ``handoff_time``
-     - Present time in the cycle before the hand-off is first offered
+     - The job's due time *D* (see `Hand-off time`_), or the present time if
+       that has reached *D* when the hand-off is formed
    * - ``toa``
      - ``toa`` of the verification result
    * - ``freq``
@@ -326,6 +341,94 @@ discards a hand-off whose generation no longer matches. The result is found
 when the bank accepts it, and the acknowledgement's sequence number is
 reported. When no peak passes, when the bank refuses the hand-off, or when
 the generation no longer matches, the result is reported with ``found`` = 0.
+
+Hand-off time
+-------------
+
+The tracking bank starts a handed-off channel at the first window whose start
+is at least ``handoff_time`` + ``UPDATE_EPOCH`` + settle(*R*). So that the
+window depends on the job and not on the traffic around it, the scheduler
+stamps a hand-off with the job's due time
+
+   *D* = ``last_close`` + ``cycles`` / 16 + *R* + 32 *B* + 128 *V* + 32
+
+in input samples, modulo 2\ :sup:`48`. Here ``last_close`` is the
+``close_time`` of the snapshot of burst *B* - 1, ``cycles`` the engine's job
+time (``result.cycles``, a multiple of 16), *R* the job's ``cfg.decim`` and
+*V* the job's ``verify_count``. When the hand-off is formed and the present
+time has already reached *D* (``time_reached(now, D)``), the present time is
+used instead. A stamp later than the present time is harmless, because it
+only moves the start of tracking later.
+
+The table shows what *D* allows for, in cycles, when the job meets an idle
+scheduler, engine and correlator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 25 30
+
+   * - Step
+     - Cycles
+     - Allowance in *D*
+   * - Snapshot close reaches the scheduler (the close waits for lane 1 to
+       pass ``close_time``)
+     - at most 16 *R*
+     - *R* samples
+   * - Close, queue and dispatch steps
+     - 13
+     - 32 samples in all
+   * - Engine load, 196 words per burst, and the job
+     - ``cycles`` + 200 *B* + 4 without read stalls
+     - ``cycles`` / 16 + 32 *B* samples
+   * - Each verification (result read, offer, correlator job)
+     - at most 2,048 + 8
+     - 128 samples
+   * - Rate product and hand-off
+     - 4
+     - within the 32 samples
+
+So with at most 300 cycles of engine read stalls per burst and every
+verification taken by the correlator at once, the hand-off is formed before
+*D* and ``handoff_time`` equals *D* exactly. For *R* = 64, *G* = 36, *B* = 4
+and *V* = 2, *D* is ``last_close`` + 2,256 + 64 + 128 + 256 + 32 =
+``last_close`` + 2,736 samples (97 µs).
+
+Under contention the hand-off can be formed after *D*, and ``handoff_time``
+is then the present time. It is bounded by
+
+   ``handoff_time`` ≤ *D* + (*Q*\ :sub:`engine` + *Q*\ :sub:`verify` +
+   48 × 2,052 × *V*) / 16
+
+with these terms, in cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Term
+     - Bound
+   * - *Q*\ :sub:`engine`
+     - ``cycles`` of the job that the engine runs when the job is queued,
+       plus ``cycles`` of every job that the engine starts before it. By the
+       deficit rules, while a capture job of client *c* waits, each other
+       client *d* is served at most 2 + ⌈18 / ``WEIGHT[c]``⌉ ×
+       ``WEIGHT[d]`` / 8 times for every capture job of client *c* ahead of
+       it and for itself. A search queued by the client does not go ahead
+       of it.
+   * - *Q*\ :sub:`verify`
+     - 49 × 2,052 × ``verify_count`` cycles for every result ahead of it in
+       the verification queue or being verified
+   * - 48 × 2,052 × *V*
+     - Tracking jobs ahead of its own verifications. A verification is
+       offered only after a cycle without a waiting tracking job. Such a
+       wait lasts far less than ``PERIOD_MIN``, so no more than two windows
+       of each of the 24 channels can close during it.
+
+The window that a hand-off lands on is therefore known exactly for a job that
+meets an idle engine and correlator. Otherwise it is the first window whose
+start is at least ``handoff_time`` + ``UPDATE_EPOCH`` + settle(*R*) for some
+``handoff_time`` between *D* and the bound, and the reported ``handoff_seq``
+tells which one it was.
 
 Release and report
 ------------------
