@@ -38,7 +38,7 @@ module ctr_sched_capture
     output client_t                                 queue_client_o,
     output logic                                    first_write_o,
     output logic           [FIRST_ADDR_W-1:0]       first_addr_o,
-    output sample_time_t                            first_data_o,
+    output first_sample_t                           first_data_o,
     output logic                                    last_write_o,
     output store_t                                  last_addr_o,
     output last_snapshot_t                          last_data_o,
@@ -53,8 +53,10 @@ module ctr_sched_capture
 );
 
   localparam int unsigned OFFER_DEPTH = 8;
-  localparam int unsigned RATE_LATENCY = 2;
+  localparam int unsigned RATE_LATENCY = 4;
   localparam int unsigned LEAD_W = 16;
+  localparam int unsigned HALF_W = TIME_W / 2;
+  localparam int unsigned FREQ_HALF_W = 16;
 
   typedef enum logic [3:0] {
     STEP_IDLE,
@@ -66,6 +68,7 @@ module ctr_sched_capture
     STEP_EPOCH,
     STEP_RATE,
     STEP_FREQ,
+    STEP_FREQ_HIGH,
     STEP_ISSUE,
     STEP_OPEN,
     STEP_CLOSE,
@@ -84,11 +87,16 @@ module ctr_sched_capture
 
   // Capture arithmetic
   logic [5:0] guard_q;
+  logic gap_far_q;
+  logic [13:0] settle_q;
   logic [1:0] burst_q;
   sample_time_t snapshot_start_q;
   logic [LEAD_W-1:0] lead_q;
   logic signed [LEAD_W-1:0] delta_q;
   sample_time_t epoch_q;
+  logic start_borrow_q;
+  logic epoch_borrow_q;
+  logic freq_carry_q;
   logic signed [31:0] freq_q;
   acq_slot_t slot_q;
 
@@ -105,6 +113,7 @@ module ctr_sched_capture
   generation_t [NUM_CHANNELS-1:0] wait_generation_q;
   logic [NUM_CHANNELS-1:0][NUM_CHANNELS-1:0] older_q;
   logic [NUM_CHANNELS-1:0] waiting;
+  generation_t [NUM_CHANNELS-1:0] generation_q;
   logic blocked;
   logic wait_start;
   logic wait_clear;
@@ -135,12 +144,17 @@ module ctr_sched_capture
   logic close_kept;
   logic close_last;
   logic [16:0] guard_product;
-  logic [13:0] settle;
   // The low word of the rate product is below the frequency LSB and is dropped
   // verilator lint_off UNUSEDSIGNAL
   logic [47:0] rate_product;
   // verilator lint_on UNUSEDSIGNAL
   sample_time_t gap;
+  logic [HALF_W:0] snapshot_low;
+  logic [HALF_W-1:0] snapshot_high;
+  logic [HALF_W:0] epoch_low;
+  logic [HALF_W-1:0] epoch_high;
+  logic [FREQ_HALF_W:0] freq_low;
+  logic [31-FREQ_HALF_W:0] freq_high;
   logic [NUM_CLIENTS-1:0][3:0] slots_in_use;
   logic free_slot_found;
   acq_slot_t free_slot;
@@ -169,21 +183,21 @@ module ctr_sched_capture
   // Decode the offer and the close
   assign offer_channel = offer_q.window.channel;
   assign offer_client = offer_q.window.client;
-  assign offer_job = jobs_q[offer_channel];
+  assign offer_job = jobs_q[channel_entry(offer_channel)];
   assign ratio = offer_q.window.cfg.decim;
-  assign job_bursts = COMBINE_EN ? chan_cfg_i[offer_channel].bursts : 3'd1;
+  assign job_bursts = COMBINE_EN ? chan_cfg_i[channel_entry(offer_channel)].bursts : 3'd1;
   assign gap = offer_q.window.start - offer_job.last_start;
-  assign settle = 14'({ratio, 4'b0}) + 14'({ratio, 2'b0});
   assign close_slot = acq_slot_t'(close_q.window.slot - slot_t'(FIRST_ACQ_SLOT));
   assign close_channel = close_q.window.channel;
-  assign close_job = jobs_q[close_channel];
+  assign close_job = jobs_q[channel_entry(close_channel)];
   assign close_kept = !close_q.aborted && !close_q.unsettled &&
       close_job.state == JOB_COLLECTING && close_job.generation == close_q.window.generation;
   assign close_last = 3'(close_q.window.burst) + 3'd1 == close_job.bursts;
 
   // Find a collection left behind by a generation change
-  assign sweep_hit = jobs_q[sweep_q].state == JOB_COLLECTING && !jobs_q[sweep_q].capturing &&
-      jobs_q[sweep_q].generation != chan_generation_i[sweep_q];
+  assign sweep_hit = jobs_q[channel_entry(sweep_q)].state == JOB_COLLECTING &&
+      !jobs_q[channel_entry(sweep_q)].capturing &&
+      jobs_q[channel_entry(sweep_q)].generation != chan_generation_i[channel_entry(sweep_q)];
 
   // Multiply the guard rows by the ratio
   ctr_mult #(
@@ -209,6 +223,17 @@ module ctr_sched_capture
       .p_o  (rate_product)
   );
 
+  // Split the snapshot start, epoch and frequency sums in halves. Each has its
+  // own adder, so that synthesis shares none of them behind a step decode.
+  assign snapshot_low = {1'b0, offer_q.window.start[HALF_W-1:0]} - (HALF_W + 1)'(guard_product);
+  assign snapshot_high = offer_q.window.start[TIME_W-1:HALF_W] - HALF_W'(start_borrow_q);
+  assign epoch_low = {1'b0, snapshot_start_q[HALF_W-1:0]} - (HALF_W + 1)'(settle_q);
+  assign epoch_high = snapshot_start_q[TIME_W-1:HALF_W] - HALF_W'(epoch_borrow_q);
+  assign freq_low = (FREQ_HALF_W + 1)'(offer_q.centre_freq[FREQ_HALF_W-1:0]) +
+      (FREQ_HALF_W + 1)'(rate_product[47:32]);
+  assign freq_high = offer_q.centre_freq[31:FREQ_HALF_W] + {FREQ_HALF_W{rate_product[47]}} +
+      FREQ_HALF_W'(freq_carry_q);
+
   // Count slots per client and find the lowest free one
   always_comb begin
     slots_in_use = '0;
@@ -231,11 +256,11 @@ module ctr_sched_capture
   always_comb begin
     blocked = 1'b0;
     for (int unsigned n = 0; n < NUM_CHANNELS; n++) begin
-      waiting[n] = wait_q[n] && wait_generation_q[n] == chan_generation_i[n];
+      waiting[n] = wait_q[n] && wait_generation_q[n] == generation_q[n];
     end
     for (int unsigned n = 0; n < NUM_CHANNELS; n++) begin
       if (channel_t'(n) != offer_channel && waiting[n] && wait_client_q[n] == offer_client &&
-          (!waiting[offer_channel] || older_q[n][offer_channel])) begin
+          (!waiting[channel_entry(offer_channel)] || older_q[n][channel_entry(offer_channel)])) begin
         blocked = 1'b1;
       end
     end
@@ -256,11 +281,16 @@ module ctr_sched_capture
       rate_wait_q <= '0;
       sweep_q <= '0;
       guard_q <= '0;
+      gap_far_q <= 1'b0;
+      settle_q <= '0;
       burst_q <= '0;
       snapshot_start_q <= '0;
       lead_q <= '0;
       delta_q <= '0;
       epoch_q <= '0;
+      start_borrow_q <= 1'b0;
+      epoch_borrow_q <= 1'b0;
+      freq_carry_q <= 1'b0;
       freq_q <= '0;
       slot_q <= '0;
       slot_busy_q <= '0;
@@ -270,6 +300,9 @@ module ctr_sched_capture
       slot_rate_q <= '0;
     end else begin
       sweep_q <= (sweep_q == channel_t'(NUM_CHANNELS - 1)) ? '0 : sweep_q + 1'b1;
+
+      // Settle 20 R samples, registered ahead of the epoch subtraction
+      settle_q <= 14'({ratio, 4'b0}) + 14'({ratio, 2'b0});
 
       unique case (step_q)
         STEP_IDLE: begin
@@ -288,11 +321,12 @@ module ctr_sched_capture
 
         // Decide what the offer does for its channel
         STEP_WINDOW: begin
+          gap_far_q <= gap > sample_time_t'(SNAPSHOT_GAP_MAX);
           channel_q <= offer_channel;
           guard_q <= COMBINE_EN ? guard_rows(ratio) : 6'd0;
           slot_q <= free_slot;
           step_q <= STEP_IDLE;
-          if (offer_q.window.generation == chan_generation_i[offer_channel]) begin
+          if (offer_q.window.generation == chan_generation_i[channel_entry(offer_channel)]) begin
             if (offer_job.state == JOB_IDLE) begin
               if (slot_available) begin
                 step_q <= STEP_RESERVE;
@@ -336,36 +370,45 @@ module ctr_sched_capture
         // Restart a collection whose snapshots drifted too far apart
         STEP_PREPARE: begin
           burst_q <= offer_job.burst;
-          if (offer_job.burst != '0 && gap > sample_time_t'(SNAPSHOT_GAP_MAX)) begin
+          if (offer_job.burst != '0 && gap_far_q) begin
             burst_q <= '0;
             jobs_q[channel_q].burst <= '0;
           end
           step_q <= STEP_GUARD;
         end
 
+        // Subtract the guard rows, low half first
         STEP_GUARD: begin
-          snapshot_start_q <= offer_q.window.start - sample_time_t'(guard_product);
-          lead_q <= LEAD_W'(guard_product) + LEAD_W'(settle);
+          {start_borrow_q, snapshot_start_q[HALF_W-1:0]} <= snapshot_low;
+          lead_q <= LEAD_W'(guard_product) + LEAD_W'(settle_q);
           step_q <= STEP_EPOCH;
         end
 
+        // Place the epoch the settling time before the snapshot
         STEP_EPOCH: begin
-          epoch_q <= snapshot_start_q - sample_time_t'(settle);
+          snapshot_start_q[TIME_W-1:HALF_W] <= snapshot_high;
+          {epoch_borrow_q, epoch_q[HALF_W-1:0]} <= epoch_low;
           delta_q <= -$signed(lead_q);
           rate_wait_q <= '0;
           step_q <= STEP_RATE;
         end
 
         STEP_RATE: begin
+          epoch_q[TIME_W-1:HALF_W] <= epoch_high;
           rate_wait_q <= rate_wait_q + 1'b1;
           if (rate_wait_q == 2'(RATE_LATENCY - 1)) begin
             step_q <= STEP_FREQ;
           end
         end
 
-        // Round the rate term down
+        // Round the rate term down, low half first
         STEP_FREQ: begin
-          freq_q <= offer_q.centre_freq + 32'($signed(rate_product[47:32]));
+          {freq_carry_q, freq_q[FREQ_HALF_W-1:0]} <= freq_low;
+          step_q <= STEP_FREQ_HIGH;
+        end
+
+        STEP_FREQ_HIGH: begin
+          freq_q[31:FREQ_HALF_W] <= freq_high;
           step_q <= STEP_ISSUE;
         end
 
@@ -406,7 +449,7 @@ module ctr_sched_capture
         STEP_FREE: begin
           if (free_grant_i) begin
             jobs_q[channel_q].state <= JOB_IDLE;
-            slot_busy_q[jobs_q[channel_q].slot] <= 1'b0;
+            slot_busy_q[jobs_q[channel_entry(channel_q)].slot] <= 1'b0;
             step_q <= retry_after_free_q ? STEP_WINDOW : STEP_IDLE;
           end
         end
@@ -424,8 +467,8 @@ module ctr_sched_capture
   end
 
   // Order the waiting channels
-  assign wait_start = !waiting[offer_channel] &&
-      ((step_q == STEP_WINDOW && offer_q.window.generation == chan_generation_i[offer_channel] &&
+  assign wait_start = !waiting[channel_entry(offer_channel)] &&
+      ((step_q == STEP_WINDOW && offer_q.window.generation == chan_generation_i[channel_entry(offer_channel)] &&
         offer_job.state == JOB_IDLE && !slot_available) ||
        (step_q == STEP_RESERVE_WAIT && reserve_done_i && !reserve_granted_i));
   assign wait_clear = step_q == STEP_RESERVE_WAIT && reserve_done_i && reserve_granted_i;
@@ -433,10 +476,15 @@ module ctr_sched_capture
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wait_q <= '0;
+      generation_q <= '0;
       wait_client_q <= '0;
       wait_generation_q <= '0;
       older_q <= '0;
     end else begin
+      // Compare waiters with the generations of the cycle before. This keeps the
+      // generation inputs off the grant path, and a change is seen a cycle late.
+      generation_q <= chan_generation_i;
+
       if (wait_start) begin
         wait_q[offer_channel] <= 1'b1;
         wait_client_q[offer_channel] <= offer_client;
@@ -499,14 +547,18 @@ module ctr_sched_capture
 
   // Keep first sample times and the last snapshot in the channel's store
   assign first_write_o = step_q == STEP_CLOSE && close_kept;
-  assign first_addr_o  = {chan_store_i[close_channel], close_q.window.burst};
-  assign first_data_o  = close_q.first_time;
+  assign first_addr_o  = {chan_store_i[channel_entry(close_channel)], close_q.window.burst};
+  // Subtract the low bytes only, because the offset is below R and R is at most 256
+  assign first_data_o.sample = close_q.first_time;
+  assign first_data_o.grid_offset = grid_offset_t'(close_q.first_time) -
+      grid_offset_t'(close_q.window.start);
 
   assign last_write_o  = first_write_o && close_last;
-  assign last_addr_o   = chan_store_i[close_channel];
+  assign last_addr_o   = chan_store_i[channel_entry(close_channel)];
 
   always_comb begin
     last_data_o.close = close_q;
+    last_data_o.guard_rows = COMBINE_EN ? guard_rows(close_q.window.cfg.decim) : 6'd0;
     last_data_o.centre_freq = slot_freq_q[close_slot];
     last_data_o.centre_rate = slot_rate_q[close_slot];
   end
@@ -517,13 +569,13 @@ module ctr_sched_capture
 
   // Free a cancelled collection
   assign free_valid_o = step_q == STEP_FREE;
-  assign free_o.buffer = jobs_q[channel_q].buffer;
-  assign free_o.count = jobs_q[channel_q].bursts;
+  assign free_o.buffer = jobs_q[channel_entry(channel_q)].buffer;
+  assign free_o.count = jobs_q[channel_entry(channel_q)].bursts;
 
   // Count skipped offers per client
   assign skip = (step_q == STEP_ISSUE && !update_valid_o) ||
       (step_q == STEP_RESERVE_WAIT && reserve_done_i && !reserve_granted_i) ||
-      (step_q == STEP_WINDOW && offer_q.window.generation == chan_generation_i[offer_channel] &&
+      (step_q == STEP_WINDOW && offer_q.window.generation == chan_generation_i[channel_entry(offer_channel)] &&
        ((offer_job.state == JOB_COLLECTING && offer_job.capturing) ||
         (offer_job.state == JOB_IDLE && !slot_available)));
 
@@ -543,7 +595,7 @@ module ctr_sched_capture
 
   // Check jobs, slots and the waiting order
   // verilator lint_off SYNCASYNCNET
-  `CTR_ASSERT(ReserveForIdleChannel, !reserve_valid_o || jobs_q[channel_q].state == JOB_IDLE)
+  `CTR_ASSERT(ReserveForIdleChannel, !reserve_valid_o || jobs_q[channel_entry(channel_q)].state == JOB_IDLE)
   `CTR_ASSERT(ReserveOnFreeSlot, !reserve_valid_o || !slot_busy_q[slot_q])
   `CTR_ASSERT(QueueFromCollecting, !queue_push_o || close_job.state == JOB_COLLECTING)
   `CTR_ASSERT(CaptureOnHeldSlot, !update_valid_o || slot_busy_q[offer_job.slot])
@@ -553,9 +605,9 @@ module ctr_sched_capture
   `CTR_ASSERT(CloseOnBusySlot, step_q != STEP_CLOSE || slot_busy_q[close_slot])
   `CTR_ASSERT(CloseOfAcqSlot,
               !snap_close_valid_i || snap_close_i.window.slot >= slot_t'(FIRST_ACQ_SLOT))
-  `CTR_ASSERT(OneCapturePerJob, !update_valid_o || !jobs_q[channel_q].capturing)
+  `CTR_ASSERT(OneCapturePerJob, !update_valid_o || !jobs_q[channel_entry(channel_q)].capturing)
   `CTR_ASSERT(SetOnlyBusyJobs,
-              !set_valid_i[0] || jobs_q[set_channel_i[0]].state inside {JOB_QUEUED, JOB_RUNNING})
+              !set_valid_i[0] || jobs_q[channel_entry(set_channel_i[0])].state inside {JOB_QUEUED, JOB_RUNNING})
   `CTR_ASSERT(GrantOnlyOldestWaiter, !wait_clear || !blocked)
   `CTR_COVER(OfferQueueOverflow, overflow)
   `CTR_COVER(WaiterBlocksOffer, step_q == STEP_WINDOW && blocked && free_slot_found)

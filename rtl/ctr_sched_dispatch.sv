@@ -6,7 +6,6 @@ module ctr_sched_dispatch
   import ctr_pkg::*;
   import ctr_sched_pkg::*;
 #(
-    parameter bit COMBINE_EN = 1'b1,
     localparam int unsigned FIRST_ADDR_W = $clog2(NUM_STORES * MAX_BURSTS)
 ) (
     input  logic                                              clk_i,
@@ -27,7 +26,7 @@ module ctr_sched_dispatch
     input  search_t                                           search_i,
     output logic                                              first_read_o,
     output logic           [FIRST_ADDR_W-1:0]                 first_addr_o,
-    input  sample_time_t                                      first_data_i,
+    input  first_sample_t                                     first_data_i,
     output logic                                              last_read_o,
     output store_t                                            last_addr_o,
     input  logic                                              last_grant_i,
@@ -76,14 +75,17 @@ module ctr_sched_dispatch
   channel_t channel_q;
   store_t store_q;
   logic [BURST_W:0] read_count_q;
-  sample_time_t [MAX_BURSTS-1:0] first_q;
+  first_sample_t [MAX_BURSTS-1:0] first_q;
   acq_job_t job_q;
 
-  // Deficits and the pending charge correction
+  // Deficits, the pending charge and its correction
   deficit_t [NUM_CLIENTS-1:0] deficit_q;
   logic correction_valid_q;
   client_t correction_client_q;
   deficit_t correction_q;
+  logic charge_valid_q;
+  client_t charge_client_q;
+  deficit_t charge_q;
 
   // Capture and search queues
   logic [NUM_CLIENTS-1:0] capture_push;
@@ -101,10 +103,14 @@ module ctr_sched_dispatch
   logic [NUM_CLIENTS-1:0][SEARCH_COUNT_W-1:0] search_count;
   // verilator lint_on UNUSEDSIGNAL
 
-  // Choice
+  // Choice, taken from the state of the cycle before
   logic [NUM_CLIENTS-1:0] backlogged;
   logic [NUM_CLIENTS-1:0] stale;
   logic [NUM_CLIENTS-1:0] eligible;
+  logic [NUM_CLIENTS-1:0] backlogged_q;
+  logic [NUM_CLIENTS-1:0] stale_q;
+  logic [NUM_CLIENTS-1:0] eligible_q;
+  logic settle_q;
   logic discard;
   logic serve;
   logic start;
@@ -113,7 +119,7 @@ module ctr_sched_dispatch
   client_t stale_pick;
   client_t serve_pick;
   logic handed;
-  logic correction_apply;
+  logic charge_apply;
   set_index_t set_index;
   // Dispatch reads the generation, client and buffers of the job only
   // verilator lint_off UNUSEDSIGNAL
@@ -161,62 +167,90 @@ module ctr_sched_dispatch
     // Find heads whose channel moved on, captures ahead of searches
     assign backlogged[c] = capture_valid[c] || search_valid[c];
     assign stale[c] = capture_valid[c] ?
-        (jobs_i[capture_head[c]].generation != chan_generation_i[capture_head[c]] ||
-         chan_owner_i[capture_head[c]] != client_t'(c)) :
+        (jobs_i[channel_entry(capture_head[c])].generation != chan_generation_i[channel_entry(capture_head[c])] ||
+         chan_owner_i[channel_entry(capture_head[c])] != client_t'(c)) :
         (search_valid[c] &&
-         (search_head[c].generation != chan_generation_i[search_head[c].channel] ||
-          chan_owner_i[search_head[c].channel] != client_t'(c)));
+         (search_head[c].generation != chan_generation_i[channel_entry(search_head[c].channel)] ||
+          chan_owner_i[channel_entry(search_head[c].channel)] != client_t'(c)));
     assign eligible[c] = backlogged[c] && !stale[c] && deficit_q[c] > 0;
+  end
+
+  // Register the heads' state for the choice. A pop or a deficit change
+  // blocks the next cycle's choice, so the registered state is never stale.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      backlogged_q <= '0;
+      stale_q <= '0;
+      eligible_q <= '0;
+      settle_q <= 1'b0;
+    end else begin
+      backlogged_q <= backlogged;
+      stale_q <= stale;
+      eligible_q <= eligible;
+      settle_q <= start || replenish || correction_valid_q || charge_valid_q;
+    end
   end
 
   // Discard stale heads first, then serve the next client with credit
   always_comb begin
     stale_pick = '0;
     for (int c = NUM_CLIENTS - 1; c >= 0; c--) begin
-      if (stale[c]) begin
+      if (stale_q[c]) begin
         stale_pick = client_t'(c);
       end
     end
     serve_pick = last_client_q;
     for (int unsigned step = NUM_CLIENTS; step >= 1; step--) begin
-      if (eligible[client_t'(last_client_q+client_t'(step))]) begin
+      if (eligible_q[client_t'(last_client_q+client_t'(step))]) begin
         serve_pick = client_t'(last_client_q + client_t'(step));
       end
     end
   end
 
-  assign discard = |stale;
-  assign serve = job_ready_i && (|eligible) && !correction_valid_q;
-  assign start = step_q == STEP_IDLE && (discard || serve);
+  assign discard = |stale_q;
+  assign serve = job_ready_i && (|eligible_q) && !correction_valid_q && !charge_valid_q;
+  assign start = step_q == STEP_IDLE && !settle_q && (discard || serve);
   assign pick = discard ? stale_pick : serve_pick;
-  assign replenish = step_q == STEP_IDLE && !correction_valid_q && !discard && (|backlogged) &&
-      !(|eligible);
+  assign replenish = step_q == STEP_IDLE && !settle_q && !correction_valid_q && !charge_valid_q &&
+      !discard && (|backlogged_q) && !(|eligible_q);
   assign handed = step_q == STEP_OFFER && job_ready_i;
-  assign correction_apply = correction_valid_q && !(handed && client_q == correction_client_q);
+  assign charge_apply = charge_valid_q &&
+      !(correction_valid_q && correction_client_q == charge_client_q);
 
-  // Charge each job its estimate at hand-over and correct it by the
-  // reported cycles when the result returns
+  // Charge each job its estimate a cycle after hand-over and correct it by
+  // the reported cycles when the result returns
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       deficit_q <= '0;
       correction_valid_q <= 1'b0;
       correction_client_q <= '0;
       correction_q <= '0;
+      charge_valid_q <= 1'b0;
+      charge_client_q <= '0;
+      charge_q <= '0;
     end else begin
       if (charge_valid_i) begin
         correction_valid_q  <= 1'b1;
         correction_client_q <= charge_client_i;
         correction_q        <= charge_i;
-      end else if (correction_apply) begin
+      end else begin
         correction_valid_q <= 1'b0;
       end
 
+      if (handed) begin
+        charge_valid_q  <= 1'b1;
+        charge_client_q <= client_q;
+        charge_q        <= deficit_t'(job_estimate(job_q.guard_rows));
+      end else if (charge_apply) begin
+        charge_valid_q <= 1'b0;
+      end
+
       for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
-        if (correction_apply && correction_client_q == client_t'(c)) begin
+        if (correction_valid_q && correction_client_q == client_t'(c)) begin
           deficit_q[c] <= deficit_q[c] + correction_q;
-        end else if (handed && client_q == client_t'(c)) begin
-          deficit_q[c] <= deficit_q[c] - deficit_t'(job_estimate(job_q.guard_rows));
-        end else if (replenish && backlogged[c]) begin
+        end else if (charge_apply && charge_client_q == client_t'(c)) begin
+          deficit_q[c] <= deficit_q[c] - charge_q;
+        end else if (replenish && backlogged_q[c]) begin
           deficit_q[c] <= deficit_q[c] + deficit_t'({client_weight_i[c], QUANTUM_LOG2'(0)});
         end else if (step_q == STEP_IDLE && !backlogged[c] && deficit_q[c] > 0) begin
           deficit_q[c] <= '0;
@@ -227,12 +261,12 @@ module ctr_sched_dispatch
 
   assign set_index = {client_q, search_entry_q.set};
   assign set = set_status_i[set_index];
-  assign job = jobs_i[channel_q];
+  assign job = jobs_i[channel_entry(channel_q)];
   assign current = search_q ?
-      (search_entry_q.generation == chan_generation_i[channel_q] &&
-       chan_owner_i[channel_q] == client_q && set.state == SET_HELD &&
-       chan_cfg_i[channel_q].corr.decim == set.decim) :
-      (job.generation == chan_generation_i[channel_q] && chan_owner_i[channel_q] == client_q);
+      (search_entry_q.generation == chan_generation_i[channel_entry(channel_q)] &&
+       chan_owner_i[channel_entry(channel_q)] == client_q && set.state == SET_HELD &&
+       chan_cfg_i[channel_entry(channel_q)].corr.decim == set.decim) :
+      (job.generation == chan_generation_i[channel_entry(channel_q)] && chan_owner_i[channel_entry(channel_q)] == client_q);
 
   // Build the job from the kept snapshots
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -265,7 +299,7 @@ module ctr_sched_dispatch
         // Drop a job whose channel moved on
         STEP_CHECK: begin
           read_count_q <= '0;
-          store_q <= search_q ? set_store_i[set_index] : chan_store_i[channel_q];
+          store_q <= search_q ? set_store_i[set_index] : chan_store_i[channel_entry(channel_q)];
           if (current) begin
             step_q <= STEP_FIRST;
           end else begin
@@ -293,19 +327,22 @@ module ctr_sched_dispatch
 
         // Take preamble, rate centre and search settings from the search
         STEP_LAST_DATA: begin
-          job_q.first_time <= first_q;
+          for (int unsigned k = 0; k < MAX_BURSTS; k++) begin
+            job_q.first_time[k]  <= first_q[k].sample;
+            job_q.grid_offset[k] <= first_q[k].grid_offset;
+          end
           job_q.last_nco <= last_data_i.close.nco;
           job_q.last_close <= last_data_i.close.close_time;
           job_q.cfg <= last_data_i.close.window.cfg;
-          job_q.guard_rows <= COMBINE_EN ? guard_rows(last_data_i.close.window.cfg.decim) : 6'd0;
+          job_q.guard_rows <= last_data_i.guard_rows;
           job_q.centre_freq <= last_data_i.centre_freq;
           job_q.centre_rate <= last_data_i.centre_rate;
-          job_q.hypotheses <= chan_cfg_i[channel_q].hypotheses;
-          job_q.cfar <= chan_cfg_i[channel_q].cfar;
-          job_q.verify_count <= chan_cfg_i[channel_q].verify_count;
+          job_q.hypotheses <= chan_cfg_i[channel_entry(channel_q)].hypotheses;
+          job_q.cfar <= chan_cfg_i[channel_entry(channel_q)].cfar;
+          job_q.verify_count <= chan_cfg_i[channel_entry(channel_q)].verify_count;
           if (search_q) begin
-            job_q.cfg.preamble <= chan_cfg_i[channel_q].corr.preamble;
-            job_q.cfg.preamble_len <= chan_cfg_i[channel_q].corr.preamble_len;
+            job_q.cfg.preamble <= chan_cfg_i[channel_entry(channel_q)].corr.preamble;
+            job_q.cfg.preamble_len <= chan_cfg_i[channel_entry(channel_q)].corr.preamble_len;
             job_q.centre_rate <= search_entry_q.rate;
           end
           step_q <= STEP_OFFER;
@@ -383,7 +420,7 @@ module ctr_sched_dispatch
       QueuesHoldEveryChannelOnce,
       32'(capture_count[0]) + 32'(capture_count[1]) + 32'(capture_count[2]) + 32'(capture_count[3]) <= NUM_CHANNELS)
   `CTR_ASSERT(ServeOnlyWithCredit, !(start && !discard) || deficit_q[pick] > 0)
-  `CTR_ASSERT(OneCorrectionAtATime, !(charge_valid_i && correction_valid_q && !correction_apply))
+  `CTR_ASSERT(OneChargeAtATime, !(handed && charge_valid_q))
   `CTR_ASSERT_HANDSHAKE(JobStable, job_valid_o, job_ready_i, job_o)
   `CTR_ASSERT_HANDSHAKE(FreeStable, free_valid_o, free_grant_i, free_o)
   // verilator lint_on SYNCASYNCNET

@@ -49,6 +49,7 @@ package ctr_sched_pkg;
   // Last snapshot of a collection, kept for dispatch and verification
   typedef struct packed {
     close_event_t       close;
+    logic [5:0]         guard_rows;
     logic signed [31:0] centre_freq;
     logic signed [31:0] centre_rate;
   } last_snapshot_t;
@@ -100,6 +101,12 @@ package ctr_sched_pkg;
     logic signed [31:0] rate;
   } search_t;
 
+  // First sample of a kept snapshot and its distance from the asked start
+  typedef struct packed {
+    grid_offset_t grid_offset;
+    sample_time_t sample;
+  } first_sample_t;
+
   // Job inside the engine, in dispatch order
   typedef struct packed {
     logic       search;
@@ -115,6 +122,12 @@ package ctr_sched_pkg;
 
   // Snapshot length beyond the guard rows
   localparam int unsigned SNAPSHOT_BASE_LEN = MAX_OFFSETS + PREAMBLE_SPAN - 1;
+
+  // Keep a channel number inside the 24-entry tables. Numbers from 24 up never
+  // reach the scheduler, and the guard makes every table read provably in range.
+  function automatic channel_t channel_entry(input channel_t channel);
+    return (channel < channel_t'(NUM_CHANNELS)) ? channel : '0;
+  endfunction
 
   // Engine cycles expected for a job, corrected by the reported cycles
   function automatic logic [19:0] job_estimate(input logic [5:0] guard);

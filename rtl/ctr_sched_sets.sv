@@ -117,7 +117,7 @@ module ctr_sched_sets
         sets_q[retain_set].bursts <= retain_bursts_i;
         sets_q[retain_set].decim <= retain_decim_i;
         buffers_q[retain_set] <= retain_buffers_i;
-        set_store_q[retain_set] <= chan_store_q[retain_channel_i];
+        set_store_q[retain_set] <= chan_store_q[channel_entry(retain_channel_i)];
         chan_store_q[retain_channel_i] <= set_store_q[retain_set];
       end
 
@@ -154,7 +154,7 @@ module ctr_sched_sets
     search_push_o[cmd_i.client] = cmd_search;
     search_o.set = cmd_i.set;
     search_o.channel = cmd_i.channel;
-    search_o.generation = chan_generation_i[cmd_i.channel];
+    search_o.generation = chan_generation_i[channel_entry(cmd_i.channel)];
     search_o.rate = cmd_i.rate;
   end
 

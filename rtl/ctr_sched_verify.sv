@@ -58,6 +58,9 @@ module ctr_sched_verify
   localparam int unsigned HYPOTHESIS_W = 6;
   localparam int unsigned RATE_LATENCY = 2;
   localparam int unsigned FLIGHT_DEPTH = 4;
+  localparam int unsigned QUEUE_DEPTH = 2;
+  localparam int unsigned LEAD_W = 16;
+  localparam int unsigned HALF_W = TIME_W / 2;
   localparam logic [HYPOTHESIS_W-1:0] CENTRE_HYPOTHESIS = HYPOTHESIS_W'(8);
 
   typedef enum logic [3:0] {
@@ -77,6 +80,12 @@ module ctr_sched_verify
     STEP_FREE
   } step_e;
 
+  // Result waiting for verification, with the kind and store of its job
+  typedef struct packed {
+    flight_t     flight;
+    acq_result_t result;
+  } entry_t;
+
   step_e step_q;
   close_event_t close_q;
   logic [2:0] peak_q;
@@ -86,6 +95,12 @@ module ctr_sched_verify
   logic found_q;
   seq_t seq_q;
   logic [15:0] cn0_q;
+  logic [LEAD_W-1:0] lead_q;
+  logic [5:0] margin_q;
+  sample_time_t due_q;
+  logic due_carry_q;
+  sample_time_t now_q;
+  logic reached_q;
 
   // Verification reads few fields of the job, the result and the kept snapshot
   // verilator lint_off UNUSEDSIGNAL
@@ -94,10 +109,16 @@ module ctr_sched_verify
   last_snapshot_t snapshot;
   corr_result_t verified;
   logic [$clog2(FLIGHT_DEPTH+1)-1:0] flight_count;
+  logic [$clog2(QUEUE_DEPTH+1)-1:0] queue_count;
   // verilator lint_on UNUSEDSIGNAL
   logic flight_valid;
   logic flight_ready;
+  flight_t flight_head;
   flight_t flight;
+  logic accept;
+  logic queue_ready;
+  logic entry_valid;
+  entry_t entry;
   logic take;
   channel_t channel;
   logic current;
@@ -116,19 +137,39 @@ module ctr_sched_verify
       .push_ready_o(flight_ready),
       .push_data_i (flight_i),
       .pop_valid_o (flight_valid),
-      .pop_ready_i (take),
-      .pop_data_o  (flight),
+      .pop_ready_i (accept),
+      .pop_data_o  (flight_head),
       .count_o     (flight_count)
   );
 
-  assign result = eng_result_i;
+  // Take every result at once while the queue has room
+  assign eng_result_ready_o = queue_ready && flight_valid;
+  assign accept = eng_result_valid_i && eng_result_ready_o;
+
+  ctr_fifo #(
+      .WIDTH($bits(entry_t)),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_results (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(accept),
+      .push_ready_o(queue_ready),
+      .push_data_i ({flight_head, eng_result_i}),
+      .pop_valid_o (entry_valid),
+      .pop_ready_i (take),
+      .pop_data_o  (entry),
+      .count_o     (queue_count)
+  );
+
+  assign flight = entry.flight;
+  assign result = entry.result;
   assign snapshot = last_data_i;
   assign job = result.job;
   assign channel = job.channel;
-  assign current = job.generation == chan_generation_i[channel] &&
-      chan_owner_i[channel] == job.client;
+  assign current = job.generation == chan_generation_i[channel_entry(channel)] &&
+      chan_owner_i[channel_entry(channel)] == job.client;
   assign passed = ver_result_i.status == CORR_OK &&
-      ver_result_i.cn0 >= chan_cfg_i[channel].lock_threshold;
+      ver_result_i.cn0 >= chan_cfg_i[channel_entry(channel)].lock_threshold;
 
   // Offset the rate centre by the hypothesis
   assign hypothesis_offset = $signed(
@@ -161,10 +202,21 @@ module ctr_sched_verify
       found_q <= 1'b0;
       seq_q <= '0;
       cn0_q <= '0;
+      lead_q <= '0;
+      margin_q <= '0;
+      due_q <= '0;
+      due_carry_q <= 1'b0;
+      now_q <= '0;
+      reached_q <= 1'b0;
     end else begin
+      // Compare with the time of the cycle before. It moves once in 16 cycles,
+      // so the stamp is the same as with the present time.
+      now_q <= now_i;
+      reached_q <= time_reached(now_q, due_q);
+
       unique case (step_q)
         STEP_IDLE: begin
-          if (eng_result_valid_i && flight_valid) begin
+          if (entry_valid) begin
             peak_q <= '0;
             peak_total_q <= (4'(job.verify_count) <= result.count) ?
                 job.verify_count : 3'(result.count);
@@ -175,7 +227,10 @@ module ctr_sched_verify
           end
         end
 
+        // Work out the due time of a hand-off in input samples
         STEP_LAST: begin
+          lead_q <= LEAD_W'(result.cycles[19:4]) + LEAD_W'(job.cfg.decim);
+          margin_q <= {1'b0, job.verify_count, 2'b0} + 6'(job.bursts) + 6'd1;
           if (last_grant_i) begin
             step_q <= STEP_LAST_DATA;
           end
@@ -183,12 +238,16 @@ module ctr_sched_verify
 
         // Verify with the preamble the job searched for
         STEP_LAST_DATA: begin
+          lead_q <= lead_q + LEAD_W'({margin_q, 5'b0});
           close_q <= snapshot.close;
           close_q.window.cfg <= job.cfg;
           step_q <= STEP_CHECK;
         end
 
+        // Add the lead to the last close, low half first
         STEP_CHECK: begin
+          {due_carry_q, due_q[HALF_W-1:0]} <=
+              (HALF_W + 1)'(job.last_close[HALF_W-1:0]) + (HALF_W + 1)'(lead_q);
           if (!current || peak_q == peak_total_q) begin
             step_q <= STEP_REPORT;
           end else begin
@@ -198,6 +257,7 @@ module ctr_sched_verify
 
         // Offer a verification only while no tracking window waits
         STEP_HOLD: begin
+          due_q[TIME_W-1:HALF_W] <= job.last_close[TIME_W-1:HALF_W] + HALF_W'(due_carry_q);
           if (!trk_wait_i) begin
             step_q <= STEP_JOB;
           end
@@ -233,7 +293,7 @@ module ctr_sched_verify
         STEP_PREPARE: begin
           handoff_q.channel <= channel;
           handoff_q.generation <= job.generation;
-          handoff_q.handoff_time <= now_i;
+          handoff_q.handoff_time <= reached_q ? now_i : due_q;
           handoff_q.toa <= verified.toa;
           handoff_q.freq <= verified.close.nco.freq + verified.resid_freq;
           handoff_q.rate <= job.centre_rate + 32'(rate_offset);
@@ -329,17 +389,16 @@ module ctr_sched_verify
 
   assign take = (step_q == STEP_END && (flight.search || retain_hit_i)) ||
       (step_q == STEP_FREE && free_grant_i);
-  assign eng_result_ready_o = take;
 
-  assign set_valid_o = !flight.search &&
-      ((step_q == STEP_IDLE && eng_result_valid_i && flight_valid) || take);
+  assign set_valid_o = !flight.search && ((step_q == STEP_IDLE && entry_valid) || take);
   assign set_channel_o = channel;
   assign set_state_o = (step_q == STEP_IDLE) ? JOB_VERIFYING : JOB_IDLE;
 
   // Check the streams
   // verilator lint_off SYNCASYNCNET
-  `CTR_ASSERT(ResultHeld, step_q == STEP_IDLE || eng_result_valid_i)
+  `CTR_ASSERT(EntryHeld, step_q == STEP_IDLE || entry_valid)
   `CTR_ASSERT(ResultHasFlight, !eng_result_valid_i || flight_valid)
+  `CTR_ASSERT(HandoffNotBeforeDue, !handoff_valid_o || time_reached(handoff_o.handoff_time, due_q))
   `CTR_ASSERT(FlightRoom, !flight_push_i || flight_ready)
   `CTR_ASSERT(PeakInList, step_q != STEP_JOB || 4'(peak_q) < result.count)
   `CTR_ASSERT_HANDSHAKE(VerifyJobStable, ver_job_valid_o, ver_job_ready_i, ver_job_o)

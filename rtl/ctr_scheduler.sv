@@ -100,10 +100,10 @@ module ctr_scheduler
   client_t queue_client;
   logic first_write;
   logic [FIRST_ADDR_W-1:0] first_waddr;
-  sample_time_t first_wdata;
+  first_sample_t first_wdata;
   logic first_read;
   logic [FIRST_ADDR_W-1:0] first_raddr;
-  sample_time_t first_rdata;
+  first_sample_t first_rdata;
   logic last_write;
   store_t last_waddr;
   last_snapshot_t last_wdata;
@@ -190,9 +190,9 @@ module ctr_scheduler
       .skips_o           (skips)
   );
 
-  // First sample time of every burst of every store
+  // First sample time and grid offset of every burst of every store
   ctr_ram_1r1w #(
-      .WIDTH(TIME_W),
+      .WIDTH($bits(first_sample_t)),
       .DEPTH(FIRST_DEPTH)
   ) u_first_times (
       .clk_i  (clk_i),
@@ -247,9 +247,7 @@ module ctr_scheduler
   );
 
   // Client queues and weighted dispatch to the engine
-  ctr_sched_dispatch #(
-      .COMBINE_EN(COMBINE_EN)
-  ) u_dispatch (
+  ctr_sched_dispatch u_dispatch (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .chan_cfg_i       (chan_cfg_i),
