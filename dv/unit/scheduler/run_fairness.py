@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Engine share under saturation, one simulation per weight set."""
+"""Engine share and busy fraction under saturation, one simulation per build and weight set."""
 
 import argparse
 import concurrent.futures
@@ -12,25 +12,34 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parents[3]
 FILE_LIST = "dv/unit/scheduler/sched_tb.f"
 TOP = "ctr_sched_tb"
+BUILD_PARAMS = {
+    "default": ["-GCOMBINE_EN=1", "-GCARRIER_PHASE_EN=1"],
+    "reduced": ["-GCOMBINE_EN=0", "-GCARRIER_PHASE_EN=0"],
+}
 SHARE = re.compile(r"saturation: window (\d+) client (\d+) cycles (\d+) share ([\d.]+) "
                    r"target ([\d.]+) error ([\d.]+)%")
+BUSY = re.compile(r"saturation: window (\d+) engine busy (\d+) of (\d+) cycles")
 TRACKING = re.compile(r"saturation: window (\d+) worst tracking finish (\d+) cycles")
 
 
-def run(sim, out, weights, windows, seed):
-    name = weights.replace(":", "_")
+def run(sim, out, build, weights, windows, seed):
+    name = f"{build}_{weights.replace(':', '_')}"
     log = out / f"fairness_{name}.log"
-    command = shlex.split(sim) + ["-f", FILE_LIST, "--top", TOP, "--seed", str(seed),
-                                  "+TEST=fairness", f"+WEIGHTS={weights}",
-                                  f"+WINDOWS={windows}"]
-    print(f"fairness: weights {weights}, {windows} windows, log {log}", flush=True)
+    command = shlex.split(sim) + ["-f", FILE_LIST, "--top", TOP, "--seed", str(seed)]
+    command += BUILD_PARAMS[build]
+    command += ["+TEST=fairness", f"+WEIGHTS={weights}", f"+WINDOWS={windows}"]
+    print(f"fairness: build {build}, weights {weights}, {windows} windows, log {log}",
+          flush=True)
     with open(log, "w") as handle:
         result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
     text = log.read_text()
     passed = result.returncode == 0 and "ctr_sched_tb: PASS" in text
     shares = [m.groups() for m in SHARE.finditer(text)]
-    finishes = [int(m.group(2)) for m in TRACKING.finditer(text)]
-    return weights, passed, shares, finishes
+    busy = {int(m.group(1)): int(m.group(2)) / int(m.group(3)) for m in BUSY.finditer(text)}
+    finishes = {int(m.group(1)): int(m.group(2)) for m in TRACKING.finditer(text)}
+    print(f"fairness: build {build}, weights {weights} {'PASS' if passed else 'FAIL'}",
+          flush=True)
+    return build, weights, passed, shares, busy, finishes
 
 
 def main():
@@ -39,25 +48,35 @@ def main():
     parser.add_argument("--out", required=True, help="folder for logs and the summary")
     parser.add_argument("--windows", type=int, default=2, help="100 ms windows per weight set")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--jobs", type=int, default=2, help="simulations run at once")
+    parser.add_argument("--builds", nargs="+", default=list(BUILD_PARAMS),
+                        choices=list(BUILD_PARAMS))
     parser.add_argument("weights", nargs="+", help="weight sets such as 1:2:3:4")
     args = parser.parse_args()
 
     out = pathlib.Path(args.out).resolve()
     out.mkdir(parents=True, exist_ok=True)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=len(args.weights)) as pool:
-        results = list(pool.map(lambda w: run(args.sim, out, w, args.windows, args.seed),
-                                args.weights))
+    runs = [(build, weights) for build in args.builds for weights in args.weights]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(
+            lambda r: run(args.sim, out, r[0], r[1], args.windows, args.seed), runs))
 
-    lines = ["weights    window  client  share    target   error    worst tracking finish"]
+    lines = ["build    weights    window  client  share    target   error    engine busy  "
+             "worst tracking finish"]
     failed = False
-    for weights, passed, shares, finishes in results:
-        if not passed or len(shares) != 4 * args.windows:
+    for build, weights, passed, shares, busy, finishes in results:
+        if not passed or len(shares) != 4 * args.windows or len(busy) != args.windows:
             failed = True
         for window, client, _cycles, share, target, error in shares:
-            finish = finishes[int(window)] if int(window) < len(finishes) else -1
-            lines.append(f"{weights:<10} {window:>6}  {client:>6}  {share:<8} {target:<8} "
-                         f"{error:>6}%  {finish:>8}")
-        lines.append(f"{weights:<10} {'PASS' if passed else 'FAIL'}")
+            fraction = busy.get(int(window))
+            busy_text = f"{100.0 * fraction:.2f}%" if fraction is not None else "missing"
+            finish = finishes.get(int(window), -1)
+            lines.append(f"{build:<8} {weights:<10} {window:>6}  {client:>6}  {share:<8} "
+                         f"{target:<8} {error:>6}%  {busy_text:>11}  {finish:>8}")
+        lowest = min(busy.values()) if busy else None
+        lowest_text = f"{100.0 * lowest:.2f}%" if lowest is not None else "missing"
+        lines.append(f"{build:<8} {weights:<10} {'PASS' if passed else 'FAIL'}, "
+                     f"lowest engine busy fraction {lowest_text}")
     summary = "\n".join(lines)
     (out / "fairness.txt").write_text(summary + "\n")
     print(summary)
