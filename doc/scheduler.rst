@@ -358,7 +358,9 @@ time (``result.cycles``, a multiple of 16), *R* the job's ``cfg.decim`` and
 *V* the job's ``verify_count``. When the hand-off is formed and the present
 time has already reached *D* (``time_reached(now, D)``), the present time is
 used instead. A stamp later than the present time is harmless, because it
-only moves the start of tracking later.
+only moves the start of tracking later. A search over a retained set has the
+``last_close`` of its set, which is normally long past, so its hand-off
+carries the present time.
 
 The table shows what *D* allows for, in cycles, when the job meets an idle
 scheduler, engine and correlator.
@@ -375,7 +377,8 @@ scheduler, engine and correlator.
      - at most 16 *R*
      - *R* samples
    * - Close, queue and dispatch steps
-     - 13
+     - 14, and 2 more for each deficit replenishment the client needs
+       (at most 50 in all)
      - 32 samples in all
    * - Engine load, 196 words per burst, and the job
      - ``cycles`` + 200 *B* + 4 without read stalls
@@ -526,6 +529,8 @@ a form that a bounded proof can take (one expression per assertion).
    * - ``TrackingVerifyWaitBound``
      - A tracking window waits at most 2,052 cycles behind a verification
        (the 2,048-cycle job and its result hand-over)
+   * - ``HandoffNotBeforeDue``
+     - A hand-off is never stamped before its job's due time *D*
    * - ``BufQuotaCoversUse``
      - Buffers in use never exceed the client's ``BUF_QUOTA``
    * - ``SlotQuotaKept``

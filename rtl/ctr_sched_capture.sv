@@ -137,10 +137,18 @@ module ctr_sched_capture
   // verilator lint_off UNUSEDSIGNAL
   chan_job_t offer_job;
   chan_job_t close_job;
+  chan_job_t sweep_job;
+  chan_job_t channel_job;
+  chan_job_t set_job;
   // verilator lint_on UNUSEDSIGNAL
   decim_t ratio;
   logic [2:0] job_bursts;
   logic sweep_hit;
+  generation_t sweep_generation;
+  logic offer_waiting;
+  generation_t offer_generation;
+  logic [NUM_CHANNELS-1:0] older_than_offer;
+  logic offer_current;
   logic close_kept;
   logic close_last;
   logic [16:0] guard_product;
@@ -190,14 +198,20 @@ module ctr_sched_capture
   assign close_slot = acq_slot_t'(close_q.window.slot - slot_t'(FIRST_ACQ_SLOT));
   assign close_channel = close_q.window.channel;
   assign close_job = jobs_q[channel_entry(close_channel)];
+  assign channel_job = jobs_q[channel_entry(channel_q)];
+  assign set_job = jobs_q[channel_entry(set_channel_i[0])];
+  assign offer_waiting = waiting[channel_entry(offer_channel)];
+  assign offer_generation = chan_generation_i[channel_entry(offer_channel)];
+  assign offer_current = offer_q.window.generation == offer_generation;
   assign close_kept = !close_q.aborted && !close_q.unsettled &&
       close_job.state == JOB_COLLECTING && close_job.generation == close_q.window.generation;
   assign close_last = 3'(close_q.window.burst) + 3'd1 == close_job.bursts;
 
   // Find a collection left behind by a generation change
-  assign sweep_hit = jobs_q[channel_entry(sweep_q)].state == JOB_COLLECTING &&
-      !jobs_q[channel_entry(sweep_q)].capturing &&
-      jobs_q[channel_entry(sweep_q)].generation != chan_generation_i[channel_entry(sweep_q)];
+  assign sweep_job = jobs_q[channel_entry(sweep_q)];
+  assign sweep_generation = chan_generation_i[channel_entry(sweep_q)];
+  assign sweep_hit = sweep_job.state == JOB_COLLECTING && !sweep_job.capturing &&
+      sweep_job.generation != sweep_generation;
 
   // Multiply the guard rows by the ratio
   ctr_mult #(
@@ -257,10 +271,11 @@ module ctr_sched_capture
     blocked = 1'b0;
     for (int unsigned n = 0; n < NUM_CHANNELS; n++) begin
       waiting[n] = wait_q[n] && wait_generation_q[n] == generation_q[n];
+      older_than_offer[n] = older_q[n][channel_entry(offer_channel)];
     end
     for (int unsigned n = 0; n < NUM_CHANNELS; n++) begin
       if (channel_t'(n) != offer_channel && waiting[n] && wait_client_q[n] == offer_client &&
-          (!waiting[channel_entry(offer_channel)] || older_q[n][channel_entry(offer_channel)])) begin
+          (!offer_waiting || older_than_offer[n])) begin
         blocked = 1'b1;
       end
     end
@@ -299,7 +314,7 @@ module ctr_sched_capture
       slot_freq_q <= '0;
       slot_rate_q <= '0;
     end else begin
-      sweep_q <= (sweep_q == channel_t'(NUM_CHANNELS - 1)) ? '0 : sweep_q + 1'b1;
+      sweep_q  <= (sweep_q == channel_t'(NUM_CHANNELS - 1)) ? '0 : sweep_q + 1'b1;
 
       // Settle 20 R samples, registered ahead of the epoch subtraction
       settle_q <= 14'({ratio, 4'b0}) + 14'({ratio, 2'b0});
@@ -326,7 +341,7 @@ module ctr_sched_capture
           guard_q <= COMBINE_EN ? guard_rows(ratio) : 6'd0;
           slot_q <= free_slot;
           step_q <= STEP_IDLE;
-          if (offer_q.window.generation == chan_generation_i[channel_entry(offer_channel)]) begin
+          if (offer_current) begin
             if (offer_job.state == JOB_IDLE) begin
               if (slot_available) begin
                 step_q <= STEP_RESERVE;
@@ -449,7 +464,7 @@ module ctr_sched_capture
         STEP_FREE: begin
           if (free_grant_i) begin
             jobs_q[channel_q].state <= JOB_IDLE;
-            slot_busy_q[jobs_q[channel_entry(channel_q)].slot] <= 1'b0;
+            slot_busy_q[channel_job.slot] <= 1'b0;
             step_q <= retry_after_free_q ? STEP_WINDOW : STEP_IDLE;
           end
         end
@@ -467,9 +482,8 @@ module ctr_sched_capture
   end
 
   // Order the waiting channels
-  assign wait_start = !waiting[channel_entry(offer_channel)] &&
-      ((step_q == STEP_WINDOW && offer_q.window.generation == chan_generation_i[channel_entry(offer_channel)] &&
-        offer_job.state == JOB_IDLE && !slot_available) ||
+  assign wait_start = !offer_waiting &&
+      ((step_q == STEP_WINDOW && offer_current && offer_job.state == JOB_IDLE && !slot_available) ||
        (step_q == STEP_RESERVE_WAIT && reserve_done_i && !reserve_granted_i));
   assign wait_clear = step_q == STEP_RESERVE_WAIT && reserve_done_i && reserve_granted_i;
 
@@ -547,14 +561,14 @@ module ctr_sched_capture
 
   // Keep first sample times and the last snapshot in the channel's store
   assign first_write_o = step_q == STEP_CLOSE && close_kept;
-  assign first_addr_o  = {chan_store_i[channel_entry(close_channel)], close_q.window.burst};
+  assign first_addr_o = {chan_store_i[channel_entry(close_channel)], close_q.window.burst};
   // Subtract the low bytes only, because the offset is below R and R is at most 256
   assign first_data_o.sample = close_q.first_time;
   assign first_data_o.grid_offset = grid_offset_t'(close_q.first_time) -
       grid_offset_t'(close_q.window.start);
 
-  assign last_write_o  = first_write_o && close_last;
-  assign last_addr_o   = chan_store_i[channel_entry(close_channel)];
+  assign last_write_o = first_write_o && close_last;
+  assign last_addr_o = chan_store_i[channel_entry(close_channel)];
 
   always_comb begin
     last_data_o.close = close_q;
@@ -569,13 +583,13 @@ module ctr_sched_capture
 
   // Free a cancelled collection
   assign free_valid_o = step_q == STEP_FREE;
-  assign free_o.buffer = jobs_q[channel_entry(channel_q)].buffer;
-  assign free_o.count = jobs_q[channel_entry(channel_q)].bursts;
+  assign free_o.buffer = channel_job.buffer;
+  assign free_o.count = channel_job.bursts;
 
   // Count skipped offers per client
   assign skip = (step_q == STEP_ISSUE && !update_valid_o) ||
       (step_q == STEP_RESERVE_WAIT && reserve_done_i && !reserve_granted_i) ||
-      (step_q == STEP_WINDOW && offer_q.window.generation == chan_generation_i[channel_entry(offer_channel)] &&
+      (step_q == STEP_WINDOW && offer_current &&
        ((offer_job.state == JOB_COLLECTING && offer_job.capturing) ||
         (offer_job.state == JOB_IDLE && !slot_available)));
 
@@ -595,7 +609,7 @@ module ctr_sched_capture
 
   // Check jobs, slots and the waiting order
   // verilator lint_off SYNCASYNCNET
-  `CTR_ASSERT(ReserveForIdleChannel, !reserve_valid_o || jobs_q[channel_entry(channel_q)].state == JOB_IDLE)
+  `CTR_ASSERT(ReserveForIdleChannel, !reserve_valid_o || channel_job.state == JOB_IDLE)
   `CTR_ASSERT(ReserveOnFreeSlot, !reserve_valid_o || !slot_busy_q[slot_q])
   `CTR_ASSERT(QueueFromCollecting, !queue_push_o || close_job.state == JOB_COLLECTING)
   `CTR_ASSERT(CaptureOnHeldSlot, !update_valid_o || slot_busy_q[offer_job.slot])
@@ -605,9 +619,8 @@ module ctr_sched_capture
   `CTR_ASSERT(CloseOnBusySlot, step_q != STEP_CLOSE || slot_busy_q[close_slot])
   `CTR_ASSERT(CloseOfAcqSlot,
               !snap_close_valid_i || snap_close_i.window.slot >= slot_t'(FIRST_ACQ_SLOT))
-  `CTR_ASSERT(OneCapturePerJob, !update_valid_o || !jobs_q[channel_entry(channel_q)].capturing)
-  `CTR_ASSERT(SetOnlyBusyJobs,
-              !set_valid_i[0] || jobs_q[channel_entry(set_channel_i[0])].state inside {JOB_QUEUED, JOB_RUNNING})
+  `CTR_ASSERT(OneCapturePerJob, !update_valid_o || !channel_job.capturing)
+  `CTR_ASSERT(SetOnlyBusyJobs, !set_valid_i[0] || set_job.state inside {JOB_QUEUED, JOB_RUNNING})
   `CTR_ASSERT(GrantOnlyOldestWaiter, !wait_clear || !blocked)
   `CTR_COVER(OfferQueueOverflow, overflow)
   `CTR_COVER(WaiterBlocksOffer, step_q == STEP_WINDOW && blocked && free_slot_found)

@@ -105,6 +105,13 @@ module ctr_sched_dispatch
 
   // Choice, taken from the state of the cycle before
   logic [NUM_CLIENTS-1:0] backlogged;
+  // verilator lint_off UNUSEDSIGNAL
+  chan_job_t [NUM_CLIENTS-1:0] capture_job;
+  // verilator lint_on UNUSEDSIGNAL
+  generation_t [NUM_CLIENTS-1:0] capture_generation;
+  client_t [NUM_CLIENTS-1:0] capture_owner;
+  generation_t [NUM_CLIENTS-1:0] search_generation;
+  client_t [NUM_CLIENTS-1:0] search_owner;
   logic [NUM_CLIENTS-1:0] stale;
   logic [NUM_CLIENTS-1:0] eligible;
   logic [NUM_CLIENTS-1:0] backlogged_q;
@@ -125,6 +132,12 @@ module ctr_sched_dispatch
   // verilator lint_off UNUSEDSIGNAL
   chan_job_t job;
   set_status_t set;
+  // verilator lint_on UNUSEDSIGNAL
+  // The job's channel as the tables hold it now
+  generation_t generation;
+  client_t owner;
+  // verilator lint_off UNUSEDSIGNAL
+  chan_cfg_t cfg;
   // verilator lint_on UNUSEDSIGNAL
   logic current;
 
@@ -166,12 +179,15 @@ module ctr_sched_dispatch
 
     // Find heads whose channel moved on, captures ahead of searches
     assign backlogged[c] = capture_valid[c] || search_valid[c];
+    assign capture_job[c] = jobs_i[channel_entry(capture_head[c])];
+    assign capture_generation[c] = chan_generation_i[channel_entry(capture_head[c])];
+    assign capture_owner[c] = chan_owner_i[channel_entry(capture_head[c])];
+    assign search_generation[c] = chan_generation_i[channel_entry(search_head[c].channel)];
+    assign search_owner[c] = chan_owner_i[channel_entry(search_head[c].channel)];
     assign stale[c] = capture_valid[c] ?
-        (jobs_i[channel_entry(capture_head[c])].generation != chan_generation_i[channel_entry(capture_head[c])] ||
-         chan_owner_i[channel_entry(capture_head[c])] != client_t'(c)) :
+        (capture_job[c].generation != capture_generation[c] || capture_owner[c] != client_t'(c)) :
         (search_valid[c] &&
-         (search_head[c].generation != chan_generation_i[channel_entry(search_head[c].channel)] ||
-          chan_owner_i[channel_entry(search_head[c].channel)] != client_t'(c)));
+         (search_head[c].generation != search_generation[c] || search_owner[c] != client_t'(c)));
     assign eligible[c] = backlogged[c] && !stale[c] && deficit_q[c] > 0;
   end
 
@@ -262,11 +278,13 @@ module ctr_sched_dispatch
   assign set_index = {client_q, search_entry_q.set};
   assign set = set_status_i[set_index];
   assign job = jobs_i[channel_entry(channel_q)];
+  assign generation = chan_generation_i[channel_entry(channel_q)];
+  assign owner = chan_owner_i[channel_entry(channel_q)];
+  assign cfg = chan_cfg_i[channel_entry(channel_q)];
   assign current = search_q ?
-      (search_entry_q.generation == chan_generation_i[channel_entry(channel_q)] &&
-       chan_owner_i[channel_entry(channel_q)] == client_q && set.state == SET_HELD &&
-       chan_cfg_i[channel_entry(channel_q)].corr.decim == set.decim) :
-      (job.generation == chan_generation_i[channel_entry(channel_q)] && chan_owner_i[channel_entry(channel_q)] == client_q);
+      (search_entry_q.generation == generation && owner == client_q && set.state == SET_HELD &&
+       cfg.corr.decim == set.decim) :
+      (job.generation == generation && owner == client_q);
 
   // Build the job from the kept snapshots
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -337,12 +355,12 @@ module ctr_sched_dispatch
           job_q.guard_rows <= last_data_i.guard_rows;
           job_q.centre_freq <= last_data_i.centre_freq;
           job_q.centre_rate <= last_data_i.centre_rate;
-          job_q.hypotheses <= chan_cfg_i[channel_entry(channel_q)].hypotheses;
-          job_q.cfar <= chan_cfg_i[channel_entry(channel_q)].cfar;
-          job_q.verify_count <= chan_cfg_i[channel_entry(channel_q)].verify_count;
+          job_q.hypotheses <= cfg.hypotheses;
+          job_q.cfar <= cfg.cfar;
+          job_q.verify_count <= cfg.verify_count;
           if (search_q) begin
-            job_q.cfg.preamble <= chan_cfg_i[channel_entry(channel_q)].corr.preamble;
-            job_q.cfg.preamble_len <= chan_cfg_i[channel_entry(channel_q)].corr.preamble_len;
+            job_q.cfg.preamble <= cfg.corr.preamble;
+            job_q.cfg.preamble_len <= cfg.corr.preamble_len;
             job_q.centre_rate <= search_entry_q.rate;
           end
           step_q <= STEP_OFFER;

@@ -121,6 +121,9 @@ module ctr_sched_verify
   entry_t entry;
   logic take;
   channel_t channel;
+  generation_t generation;
+  client_t owner;
+  logic [15:0] lock_threshold;
   logic current;
   logic passed;
   logic signed [HYPOTHESIS_W-1:0] hypothesis_offset;
@@ -166,10 +169,11 @@ module ctr_sched_verify
   assign snapshot = last_data_i;
   assign job = result.job;
   assign channel = job.channel;
-  assign current = job.generation == chan_generation_i[channel_entry(channel)] &&
-      chan_owner_i[channel_entry(channel)] == job.client;
-  assign passed = ver_result_i.status == CORR_OK &&
-      ver_result_i.cn0 >= chan_cfg_i[channel_entry(channel)].lock_threshold;
+  assign generation = chan_generation_i[channel_entry(channel)];
+  assign owner = chan_owner_i[channel_entry(channel)];
+  assign lock_threshold = chan_cfg_i[channel_entry(channel)].lock_threshold;
+  assign current = job.generation == generation && owner == job.client;
+  assign passed = ver_result_i.status == CORR_OK && ver_result_i.cn0 >= lock_threshold;
 
   // Offset the rate centre by the hypothesis
   assign hypothesis_offset = $signed(
@@ -229,7 +233,7 @@ module ctr_sched_verify
 
         // Work out the due time of a hand-off in input samples
         STEP_LAST: begin
-          lead_q <= LEAD_W'(result.cycles[19:4]) + LEAD_W'(job.cfg.decim);
+          lead_q   <= LEAD_W'(result.cycles[19:4]) + LEAD_W'(job.cfg.decim);
           margin_q <= {1'b0, job.verify_count, 2'b0} + 6'(job.bursts) + 6'd1;
           if (last_grant_i) begin
             step_q <= STEP_LAST_DATA;
