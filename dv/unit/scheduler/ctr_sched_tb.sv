@@ -438,6 +438,67 @@ module ctr_sched_tb
     end
   end
 
+  // Check each job's grid offsets and each hand-off's time stamp
+  sample_time_t due_times[NUM_CHANNELS][$];
+  sample_time_t last_now;
+  int handoffs_at_due;
+  int handoffs_late;
+
+  function automatic sample_time_t due_time(input acq_result_t result);
+    return result.job.last_close + sample_time_t'(result.cycles >> 4) +
+        sample_time_t'(result.job.cfg.decim) + sample_time_t'(32 * int'(result.job.bursts)) +
+        sample_time_t'(128 * int'(result.job.verify_count)) + sample_time_t'(32);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (due_times[n]) due_times[n].delete();
+    end else begin
+      if (job_valid && job_ready) begin
+        for (int k = 0; k < MAX_BURSTS; k++) begin
+          grid_offset_t expected;
+          expected = (k < int'(job.bursts)) ?
+              grid_offset_t'(job.first_time[k] - u_track.snap_start[job.buffer[k]]) : '0;
+          check(job.grid_offset[k] == expected, $sformatf(
+                "job of channel %0d burst %0d grid offset %0d, expected %0d",
+                job.channel,
+                k,
+                job.grid_offset[k],
+                expected
+                ));
+        end
+      end
+      if (eng_result_valid && eng_result_ready) begin
+        due_times[eng_result.job.channel].push_back(due_time(eng_result));
+      end
+      if (handoff_valid && handoff_ready) begin
+        sample_time_t due;
+        bit reached;
+        due = (due_times[handoff.channel].size() != 0) ? due_times[handoff.channel][0] : '0;
+        reached = time_reached(last_now, due);
+        check(
+            due_times[handoff.channel].size() != 0 &&
+              handoff.handoff_time == (reached ? last_now : due),
+            $sformatf(
+            "hand-off of channel %0d stamped %0d, due %0d, time %0d",
+            handoff.channel,
+            handoff.handoff_time,
+            due,
+            last_now
+            ));
+        if (reached) begin
+          handoffs_late++;
+        end else begin
+          handoffs_at_due++;
+        end
+      end
+      if (acq_report_valid && due_times[acq_report.channel].size() != 0) begin
+        void'(due_times[acq_report.channel].pop_front());
+      end
+      last_now <= now;
+    end
+  end
+
   // APB accesses
   task automatic apb(input bit write, input logic [15:0] addr, input logic [31:0] data,
                      input bit privileged, output logic [31:0] rdata, output bit error);
@@ -580,6 +641,8 @@ module ctr_sched_tb
     check(u_pool.errors == 0, "buffer pool model saw an error");
     check(u_track.errors == 0, "tracking bank model saw an error");
     check(quota_violations == 0, "buffers in use exceeded a quota");
+    $display("ctr_sched_tb: %0d hand-offs stamped with their due time, %0d with the present time",
+             handoffs_at_due, handoffs_late);
     $display("ctr_sched_tb: %s %0d checks, %0d failures, %0d cycles", test_name, checks, failures,
              cycle);
     $display("ctr_sched_tb: %0d passed, %0d failed", checks - failures, failures);

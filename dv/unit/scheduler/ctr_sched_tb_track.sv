@@ -79,6 +79,7 @@ module ctr_sched_tb_track
   longint worst_finish;
   int offers_made[NUM_CHANNELS];
   int snapshot_closes;
+  sample_time_t snap_start[NUM_BUFFERS];
 
   assign handoff_ready_o = 1'b1;
   assign open_ready_o = open_i.slot >= slot_t'(FIRST_ACQ_SLOT) &&
@@ -271,6 +272,7 @@ module ctr_sched_tb_track
         armed[s] = 1'b1;
         delivered[s] = 1'b0;
         desc[s] = open_i;
+        snap_start[open_i.buffer] = open_i.start;
         close_at[s] = longint'(open_i.start) + longint'(open_i.length) * longint'(open_i.cfg.decim);
       end
       for (int s = 0; s < NUM_ACQ_SLOTS && tick; s++) begin
@@ -278,7 +280,10 @@ module ctr_sched_tb_track
           close_event_t snap;
           snap = '0;
           snap.window = desc[s];
-          snap.first_time = desc[s].start;
+          // Deliver the first sample up to R - 1 samples after the asked start,
+          // as a slot does whose decimation phase differs
+          snap.first_time = desc[s].start +
+              sample_time_t'((snapshot_closes * 37) % int'(desc[s].cfg.decim));
           snap.close_time = now_i;
           snap.nco.sample_time = desc[s].start;
           snap.nco.freq = tune[s].freq;
