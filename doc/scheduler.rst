@@ -419,8 +419,10 @@ with these terms, in cycles.
        it and for itself. A search queued by the client does not go ahead
        of it.
    * - *Q*\ :sub:`verify`
-     - 49 × 2,052 × ``verify_count`` cycles for every result ahead of it in
-       the verification queue or being verified
+     - 49 × 2,052 × ``verify_count`` cycles for every result that the
+       engine returns before its own and that is not yet reported when the
+       job is queued. This also covers the time that the engine holds a
+       result while the verification queue is full.
    * - 48 × 2,052 × *V*
      - Tracking jobs ahead of its own verifications. A verification is
        offered only after a cycle without a waiting tracking job. Such a
