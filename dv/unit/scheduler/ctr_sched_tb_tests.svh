@@ -330,6 +330,27 @@ task automatic test_slots();
   wait_buffers_free(0, 64'(4 * PERIOD * CYCLES_PER_SAMPLE));
 endtask
 
+// An uncontended acquisition hands off at its due time
+task automatic test_handoff();
+  int accepted;
+  longint deadline;
+  $display("handoff: channel 3 of client 1 acquires alone with peaks that verify");
+  @(negedge clk);
+  peak_count = 4;
+  verify_cn0 = 16'(HIGH_CN0);
+  accepted   = u_track.accepted_handoffs;
+  start_channel(3, 1, BURSTS, in_future(OFFER_LEAD), 1'b0, 2);
+  deadline = cycle + longint'((BURSTS + 4) * PERIOD * CYCLES_PER_SAMPLE);
+  while (u_track.accepted_handoffs == accepted && cycle < deadline) @(posedge clk);
+  $display("handoff: %0d accepted, %0d stamped with the due time, %0d with the present time",
+           u_track.accepted_handoffs - accepted, handoffs_at_due, handoffs_late);
+  check(u_track.accepted_handoffs == accepted + 1, "the tracking bank accepted one hand-off");
+  check(handoffs_at_due == 1 && handoffs_late == 0,
+        "the uncontended hand-off carries its due time");
+  stop_channel(3, 1);
+  wait_buffers_free(1, 64'(4 * PERIOD * CYCLES_PER_SAMPLE));
+endtask
+
 // All clients saturate the engine through retained sets while every
 // channel's window reaches the correlator
 task automatic test_saturation(input int weights[NUM_CLIENTS], input int windows,
@@ -452,6 +473,7 @@ task automatic run_test(input string name);
     "stages": test_stages();
     "overtake": test_overtake();
     "slots": test_slots();
+    "handoff": test_handoff();
     "reserve": test_saturation(weights, 1, 64'd4_500_000, 0.15, 1'b1);
     "fairness": test_saturation(weights, windows, window_cycles, 0.05, 1'b1);
     default: begin
