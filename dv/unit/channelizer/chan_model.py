@@ -337,7 +337,28 @@ def case_long(rng):
     return [{"samples": samples, "gaps": [0] * count, "lead": 0, "updates": ups, "cut": None}]
 
 
-CASES = {"directed": case_directed, "random": case_random, "long": case_long}
+def case_gains(rng):
+    """Every decimation from 64 to 256 once, 32 slots at a time."""
+    decims = list(range(64, 257))
+    round_samples = 320
+    rounds = (len(decims) + SLOTS - 1) // SLOTS
+    count = rounds * round_samples + 2 * DELIVERY_SAMPLES + 40
+    tones = [(800, freq_word(0.004), 0.7), (500, freq_word(-0.013), 2.0)]
+    samples = make_samples(rng, count, tones, 40.0)
+    ups = []
+    for index, decim in enumerate(decims):
+        round_index, slot = divmod(index, SLOTS)
+        base = 20 + round_index * round_samples
+
+        # Present each port's updates in consecutive cycles of two frames
+        port_index = slot if slot < 24 else slot - 24
+        frame = base + port_index // LANE_SLOTS
+        ups.append(update(frame, port_index % LANE_SLOTS, slot, base + 4, rng.getrandbits(32),
+                          rng.randint(-1000, 1000), decim))
+    return [{"samples": samples, "gaps": [0] * count, "lead": 0, "updates": ups, "cut": None}]
+
+
+CASES = {"directed": case_directed, "random": case_random, "long": case_long, "gains": case_gains}
 
 
 def write_case(folder, segments, carrier_phase):
