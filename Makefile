@@ -8,6 +8,9 @@ JOBS ?= $(shell nproc)
 TOP := ctr_top
 RTL_F := rtl/ctr.f
 LINT_WAIVERS := rtl/lint.vlt
+VERIBLE_FORMAT ?= verible-verilog-format
+FORMAT_FLAGS := rtl/format.flags
+FORMAT_FILES := $(wildcard rtl/*.sv rtl/*.svh)
 
 BUILDS := default reduced
 PARAMS_default := COMBINE_EN=1 CARRIER_PHASE_EN=1
@@ -17,14 +20,14 @@ TEST_LISTS := dv/tests/unit.txt dv/tests/tests.txt
 ONLY ?=
 
 .PHONY: all ci lint elab test test-model test-sim accuracy detection fairness mutants coverage formal clean \
-	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+	lint-format $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
 
 ci: lint elab test formal mutants
 
-# Verilator and slang on each build
-lint: $(addprefix lint-,$(BUILDS))
+# Verilator and slang on each build, Verible formatting of the RTL
+lint: $(addprefix lint-,$(BUILDS)) lint-format
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	@echo "lint: verilator -Wall, build $*"
@@ -32,6 +35,20 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	  $(foreach p,$(PARAMS_$*),-G$(p)) $(LINT_WAIVERS) -f $(RTL_F)
 	@echo "lint: slang, build $*"
 	$(SLANG) --quiet --top $(TOP) $(foreach p,$(PARAMS_$*),-G $(p)) -f $(RTL_F)
+
+# Exit code 1 means the file would change; anything else is a failure to check
+lint-format: $(FORMAT_FLAGS)
+	@echo "lint: verible format check of $(words $(FORMAT_FILES)) RTL files"
+	@failed=0; \
+	for file in $(FORMAT_FILES); do \
+	  $(VERIBLE_FORMAT) --flagfile=$(FORMAT_FLAGS) --verify $$file >/dev/null 2>&1; \
+	  code=$$?; \
+	  if [ $$code -eq 1 ]; then echo "lint: format differs: $$file"; failed=1; \
+	  elif [ $$code -ne 0 ]; then echo "lint: format check could not run on $$file (exit $$code)"; failed=1; \
+	  fi; \
+	done; \
+	if [ $$failed -eq 0 ]; then echo "lint: format check passed"; fi; \
+	exit $$failed
 
 # Whole-design read for latches, loops, undriven and multiply driven nets
 elab: $(addprefix elab-,$(BUILDS))
