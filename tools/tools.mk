@@ -2,6 +2,8 @@
 
 # Simulator
 SIM_RUN ?= poppy sim
+# Compiled images kept between runs, so the tests of one build compile it once
+SIM_CACHE ?= --cache $(abspath $(BUILD))/sim-cache
 SIM_RANDOM_STATE ?= --two-state=random:{seed} --two-state-module {module}
 
 # Whole-design read for latches, loops, undriven and multiply driven nets
