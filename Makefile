@@ -68,7 +68,7 @@ test-model:
 
 test-sim:
 	@echo "test: simulations"
-	$(PYTHON) dv/scripts/run_tests.py --sim "$(SIM_RUN)" --out $(BUILD)/test \
+	$(PYTHON) dv/scripts/run_tests.py --sim "$(SIM_RUN) $(SIM_CACHE)" --out $(BUILD)/test \
 	  --random-state "$(SIM_RANDOM_STATE)" --jobs $(JOBS) --only "$(ONLY)" $(TEST_LISTS)
 
 # Accuracy of the fixed-point path against the floating-point model (T2)

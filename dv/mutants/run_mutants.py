@@ -7,7 +7,7 @@ import re
 import shutil
 import subprocess
 import sys
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import ThreadPoolExecutor, as_completed
 
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "scripts"))
 import run_tests  # noqa: E402
@@ -69,6 +69,8 @@ def main():
     parser.add_argument("--out", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--lists", nargs="+", default=["dv/tests/unit.txt", "dv/tests/tests.txt"])
+    parser.add_argument("--durations", default="dv/tests/durations.txt",
+                        help="recorded seconds per test, to start the longest first")
     parser.add_argument("--units", default="", help="comma-separated units to run, all if empty")
     parser.add_argument("--random-state", default="",
                         help="simulator options for a random initial state, {seed} replaced")
@@ -90,10 +92,16 @@ def main():
     if waived > 2:
         print(f"{waived} mutants waived, more than the two allowed")
         return 1
-    print(f"running {len(rows)} mutants", flush=True)
+
+    # Start the mutants whose tests run longest first
+    durations = run_tests.read_durations(args.durations)
+    rows.sort(key=lambda r: -durations.get(r["test"], float("inf")))
+    print(f"running {len(rows)} mutants on {args.jobs} jobs, longest test first", flush=True)
     killed = survived = other = known = 0
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, outcome, detail in pool.map(lambda r: run_mutant(r, tests, args.sim, args.out), rows):
+        futures = [pool.submit(run_mutant, r, tests, args.sim, args.out) for r in rows]
+        for future in as_completed(futures):
+            row, outcome, detail = future.result()
             print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {outcome}: {detail}",
                   flush=True)
             if outcome == "killed":
