@@ -24,7 +24,7 @@ ONLY ?=
 
 all: lint elab test
 
-ci: lint elab test formal mutants
+ci: lint elab test coverage formal mutants
 
 # Verilator and slang on each build, Verible formatting of the RTL
 lint: $(addprefix lint-,$(BUILDS)) lint-format
@@ -96,11 +96,14 @@ mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --sim "$(SIM_RUN)" --out $(BUILD)/mutants \
 	  --random-state "$(SIM_RANDOM_STATE)" --jobs $(JOBS) dv/mutants/mutants.tsv
 
-# Line and branch coverage of the simulations, with the cover points
-COVERAGE_LISTS ?= dv/tests/unit.txt
+# Line and branch coverage of the unit and top-level simulations, with the cover points
+COVERAGE_LISTS ?= $(TEST_LISTS)
+COVERAGE_BUILD_JOBS ?= 2
 coverage:
+	@echo "coverage: Verilator on $(COVERAGE_LISTS), floor 90% of lines and branches"
 	$(PYTHON) dv/coverage/run_coverage.py --verilator $(VERILATOR) --out $(BUILD)/coverage \
-	  --jobs $(JOBS) --only "$(ONLY)" --extra-list dv/formal/ctr_props.f $(COVERAGE_LISTS)
+	  --jobs $(JOBS) --build-jobs $(COVERAGE_BUILD_JOBS) --only "$(ONLY)" \
+	  --extra-list dv/formal/ctr_props.f $(COVERAGE_LISTS)
 
 # Proofs of the ring, reservation and buffer pool properties
 formal:

@@ -10,11 +10,12 @@ import subprocess
 import sys
 import time
 from collections import defaultdict
+import threading
 from concurrent.futures import ThreadPoolExecutor
 
 sys.dont_write_bytecode = True
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "scripts"))
-from run_tests import BUILD_PARAMS, SUMMARY, read_list  # noqa: E402 pylint: disable=wrong-import-position
+from run_tests import BUILD_PARAMS, SUMMARY, read_durations, read_list  # noqa: E402 pylint: disable=wrong-import-position
 
 COMPILE_PREFIXES = ("+incdir+", "+define+", "-G", "-D")
 ERROR_LINE = re.compile(r"%Error|Assertion failed")
@@ -107,19 +108,52 @@ def build_command(args, test, build_args, obj):
     return command
 
 
+def sources_of(command):
+    """Source files a build reads, for the up-to-date check."""
+    files = []
+    for index, token in enumerate(command):
+        if token == "-f" and index + 1 < len(command):
+            files += expand_list(command[index + 1]) + [command[index + 1]]
+        elif token.endswith((".sv", ".svh", ".v", ".vlt")):
+            files.append(token)
+    for token in command:
+        if token.startswith("+incdir+"):
+            folder = token[len("+incdir+"):]
+            if os.path.isdir(folder):
+                files += [os.path.join(folder, name) for name in os.listdir(folder)
+                          if name.endswith((".sv", ".svh"))]
+    return files
+
+
 def build_one(args, key, test, build_args):
     obj = os.path.join(args.out, "obj", key)
     os.makedirs(obj, exist_ok=True)
     command = build_command(args, test, build_args, obj)
+    binary = os.path.join(obj, "sim")
+    stamp = os.path.join(obj, "command.txt")
+
+    # Reuse a binary built by the same command from sources that have not changed since
+    if os.path.exists(binary) and os.path.exists(stamp):
+        with open(stamp, encoding="utf-8") as handle:
+            same = handle.read() == shlex.join(command)
+        built = os.path.getmtime(binary)
+        if same and all(os.path.getmtime(f) < built for f in sources_of(command)
+                        if os.path.exists(f)):
+            return True, binary, 0.0, True
+
     start = time.time()
+    if os.path.exists(stamp):
+        os.remove(stamp)
     with open(os.path.join(obj, "build.log"), "w", encoding="utf-8") as handle:
         handle.write("$ " + shlex.join(command) + "\n")
         handle.flush()
         result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, check=False,
                                 timeout=args.build_timeout)
-    binary = os.path.join(obj, "sim")
     ok = result.returncode == 0 and os.path.exists(binary)
-    return ok, binary, time.time() - start
+    if ok:
+        with open(stamp, "w", encoding="utf-8") as handle:
+            handle.write(shlex.join(command))
+    return ok, binary, time.time() - start, False
 
 
 # Run
@@ -338,6 +372,8 @@ def main():
     parser.add_argument("--build-jobs", type=int, default=2)
     parser.add_argument("--build-timeout", type=int, default=3600)
     parser.add_argument("--only", default="")
+    parser.add_argument("--durations", default="dv/tests/durations.txt",
+                        help="recorded seconds per test, to start the longest first")
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--rtl-list", default="rtl/ctr.f")
     parser.add_argument("--extra-list", action="append", default=[],
@@ -373,32 +409,61 @@ def main():
 
     results = {}
     if not args.report_only:
-        log(f"coverage: {len(tests)} tests in {len(builds)} builds on {args.jobs} jobs")
+        durations = read_durations(args.durations)
+        unknown = float("inf")
+        for entry in builds.values():
+            entry["tests"].sort(key=lambda item: -durations.get(item[0]["name"], unknown))
+            entry["load"] = sum(durations.get(item[0]["name"], unknown) for item in entry["tests"])
+        order = sorted(builds.values(), key=lambda entry: -entry["load"])
+        log(f"coverage: {len(tests)} tests in {len(builds)} builds on {args.jobs} jobs, "
+            "builds with the longest tests first")
+        wall_start = time.time()
+        lock = threading.Lock()
+        pending = []
 
-        def build_and_run(entry):
-            outcome = []
-            prepared = {}
+        def run_test(entry, test, out, run_args, binary):
+            if not entry["prepared"].get(test["name"]):
+                return test, False, f"preparation failed, log {out}/prep.log", 0.0
+            passed, detail, run_seconds = run_one(test, binary, out, run_args)
+            log(f"{'PASS' if passed else 'FAIL'} {test['name']} {detail} {run_seconds:.0f}s")
+            return test, passed, detail, run_seconds
+
+        def build_and_queue(entry, pool):
+            entry["prepared"] = {}
             for test, out, _ in entry["tests"]:
-                prepared[test["name"]] = prepare(test, out)
-            ok, binary, seconds = build_one(args, entry["key"], entry["test"], entry["args"])
-            log(f"{'BUILT' if ok else 'BUILD FAILED'} {entry['key']} {seconds:.0f}s")
+                entry["prepared"][test["name"]] = prepare(test, out)
+            ok, binary, seconds, reused = build_one(args, entry["key"], entry["test"],
+                                                    entry["args"])
+            state = "REUSED" if reused else ("BUILT" if ok else "BUILD FAILED")
+            log(f"{state} {entry['key']} {seconds:.0f}s, {len(entry['tests'])} tests")
+            outcome = []
             for test, out, run_args in entry["tests"]:
                 if not ok:
                     outcome.append((test, False, "build failed, log "
                                     f"{args.out}/obj/{entry['key']}/build.log", 0.0))
-                elif not prepared[test["name"]]:
-                    outcome.append((test, False, f"preparation failed, log {out}/prep.log", 0.0))
                 else:
-                    passed, detail, run_seconds = run_one(test, binary, out, run_args)
-                    log(f"{'PASS' if passed else 'FAIL'} {test['name']} {detail} "
-                        f"{run_seconds:.0f}s")
-                    outcome.append((test, passed, detail, run_seconds))
+                    with lock:
+                        pending.append(pool.submit(run_test, entry, test, out, run_args, binary))
             return outcome
 
+        # Builds go first; each queues its tests behind the builds still waiting
         with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            for outcome in pool.map(build_and_run, builds.values()):
-                for test, passed, detail, _ in outcome:
+            build_futures = [pool.submit(build_and_queue, entry, pool) for entry in order]
+            for future in build_futures:
+                for test, passed, detail, _ in future.result():
                     results[test["name"]] = (passed, detail)
+            while True:
+                with lock:
+                    waiting = [f for f in pending if not f.done()]
+                    finished = [f for f in pending if f.done()]
+                for future in finished:
+                    test, passed, detail, _ = future.result()
+                    results[test["name"]] = (passed, detail)
+                if not waiting:
+                    break
+                waiting[0].result()
+        log(f"coverage: simulations took {time.time() - wall_start:.0f}s of wall time "
+            f"on {args.jobs} jobs")
 
     # Keep the outcomes, so a later report-only pass can show them
     results_path = os.path.join(args.out, "results.json")
