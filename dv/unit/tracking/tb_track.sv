@@ -450,7 +450,7 @@ module tb_track;
     result = '0;
     handoff_valid = 1'b0;
     handoff = '0;
-    rst_ni = 1'b0;
+    rst_ni = 1'b1;
     load_expected({folder, "/", test_name, ".exp"});
     fd = $fopen({folder, "/", test_name, ".stim"}, "r");
     if (fd == 0) begin
@@ -458,6 +458,10 @@ module tb_track;
     end
     $display("tracking %s: start, carrier phase %0d, cases in %s", test_name, CARRIER_PHASE_EN,
              folder);
+
+    // Assert reset after time 0, because a simulator that starts rst_ni at a random 0
+    // sees no falling edge and leaves the bank's random state up to the first clock
+    #1 rst_ni = 1'b0;
     repeat (4) @(negedge clk_i);
     rst_ni = 1'b1;
     while ($fgets(
