@@ -300,6 +300,9 @@ module ctr_scoreboard
     int unsigned index;
     record_words_t words;
     record_words_t mask;
+    // Scan words into an unpacked array and copy them over, because Verilator
+    // emits C++ that cannot take the address of a packed slice as a scan target.
+    logic [AXI_DATA_W-1:0] fields[RECORD_BEATS];
     expected_t entry;
     int unsigned total;
 
@@ -322,11 +325,12 @@ module ctr_scoreboard
             kind,
             client,
             index,
-            words[0],
-            words[1],
-            words[2],
-            words[3]
+            fields[0],
+            fields[1],
+            fields[2],
+            fields[3]
         );
+        for (int beat = 0; beat < RECORD_BEATS; beat++) words[beat] = fields[beat];
         if (count == 7 && client < NUM_CLIENTS) begin
           entry.index = index;
           entry.words = words;
@@ -337,7 +341,8 @@ module ctr_scoreboard
           check(1'b0, $sformatf("bad line in %s: %s", path, line));
         end
       end else if (kind == "MASK") begin
-        count = $sscanf(line, "%s %h %h %h %h", kind, mask[0], mask[1], mask[2], mask[3]);
+        count = $sscanf(line, "%s %h %h %h %h", kind, fields[0], fields[1], fields[2], fields[3]);
+        for (int beat = 0; beat < RECORD_BEATS; beat++) mask[beat] = fields[beat];
         if (count != 5) check(1'b0, $sformatf("bad line in %s: %s", path, line));
       end else if (kind == "HEAD") begin
         count = $sscanf(line, "%s %d %d", kind, client, index);
