@@ -94,9 +94,11 @@ def bound_files(extra_lists, design_files):
 
 
 def build_command(args, test, build_args, obj):
+    # Compile at -O1, because gcc at Verilator's default -Os spent over ten minutes on
+    # single files of this design's generated C++ where -O1 took seconds
     command = [args.verilator, "--binary", "--timing", "--assert",
                "--coverage-line", "--coverage-user", "-Wno-fatal",
-               "--build-jobs", str(args.build_jobs),
+               "--build-jobs", str(args.build_jobs), "-MAKEFLAGS", f"OPT_FAST={args.opt_fast}",
                "--top-module", test["top"], "--Mdir", obj, "-o", "sim"]
     command += BUILD_PARAMS[test["build"]]
     design_files = []
@@ -370,6 +372,8 @@ def main():
     parser.add_argument("--out", default="build/coverage")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--build-jobs", type=int, default=2)
+    parser.add_argument("--opt-fast", default="-O1",
+                        help="C++ optimization of the model's fast code")
     parser.add_argument("--build-timeout", type=int, default=3600)
     parser.add_argument("--only", default="")
     parser.add_argument("--durations", default="dv/tests/durations.txt",
