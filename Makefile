@@ -24,7 +24,13 @@ ONLY ?=
 
 all: lint elab test
 
-ci: lint elab test coverage formal mutants
+# Run the short steps side by side, then each simulation step on every job
+FORMAL_JOBS ?= $(JOBS)
+ci:
+	$(MAKE) --no-print-directory -j$(JOBS) lint elab test-model formal FORMAL_JOBS=4
+	$(MAKE) --no-print-directory test-sim
+	$(MAKE) --no-print-directory coverage
+	$(MAKE) --no-print-directory mutants
 
 # Verilator and slang on each build, Verible formatting of the RTL
 lint: $(addprefix lint-,$(BUILDS)) lint-format
@@ -107,7 +113,7 @@ coverage:
 
 # Proofs of the ring, reservation and buffer pool properties
 formal:
-	$(PYTHON) dv/formal/run_formal.py --out $(BUILD)/formal --jobs $(JOBS) --only "$(ONLY)"
+	$(PYTHON) dv/formal/run_formal.py --out $(BUILD)/formal --jobs $(FORMAL_JOBS) --only "$(ONLY)"
 
 clean:
 	rm -rf $(BUILD)
