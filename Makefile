@@ -72,10 +72,12 @@ test-model:
 	@echo "test: reference model self-tests"
 	cd dv/model && $(PYTHON) -m pytest -q tests
 
+# RECORD=1 keeps this run's times in dv/tests/durations.txt
 test-sim:
 	@echo "test: simulations"
 	$(PYTHON) dv/scripts/run_tests.py --sim "$(SIM_RUN) $(SIM_CACHE)" --out $(BUILD)/test \
-	  --random-state "$(SIM_RANDOM_STATE)" --jobs $(JOBS) --only "$(ONLY)" $(TEST_LISTS)
+	  --random-state "$(SIM_RANDOM_STATE)" --jobs $(JOBS) --only "$(ONLY)" \
+	  $(if $(RECORD),--record) $(TEST_LISTS)
 
 # Accuracy of the fixed-point path against the floating-point model (T2)
 ACCURACY_TRIALS ?= 200

@@ -179,14 +179,15 @@ def main():
         for done, future in enumerate(as_completed(futures), 1):
             test, ok, detail, seconds = future.result()
             name = test["name"]
-            measured[name] = seconds
             progress = f"[{done}/{len(tests)}]"
             if ok:
                 passed += 1
+                measured[name] = seconds
                 note = " (listed as known failure, now passes)" if name in known else ""
                 print(f"{progress} PASS {name} {detail} {seconds:.0f}s{note}", flush=True)
             elif name in known:
                 known_failed += 1
+                measured[name] = seconds
                 print(f"{progress} KNOWN {name} {detail} {seconds:.0f}s: {known[name]}", flush=True)
             else:
                 failed += 1
@@ -194,7 +195,7 @@ def main():
                 print(f"{progress} FAIL {name} {detail} {seconds:.0f}s, log "
                       f"{args.out}/{name}/sim.log", flush=True)
 
-    # Keep this run's times beside the logs, and in the recorded list if asked
+    # Keep the times of tests that ran to the end beside the logs, and in the recorded list if asked
     os.makedirs(args.out, exist_ok=True)
     write_durations(os.path.join(args.out, "durations.txt"), measured, "(times of this run)")
     if args.record:
