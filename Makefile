@@ -8,6 +8,9 @@ JOBS ?= $(shell nproc)
 TOP := ctr_top
 RTL_F := rtl/ctr.f
 LINT_WAIVERS := rtl/lint.vlt
+VERIBLE_FORMAT ?= verible-verilog-format
+FORMAT_FLAGS := rtl/format.flags
+FORMAT_FILES := $(wildcard rtl/*.sv rtl/*.svh)
 
 BUILDS := default reduced
 PARAMS_default := COMBINE_EN=1 CARRIER_PHASE_EN=1
@@ -17,14 +20,20 @@ TEST_LISTS := dv/tests/unit.txt dv/tests/tests.txt
 ONLY ?=
 
 .PHONY: all ci lint elab test test-model test-sim accuracy detection fairness mutants coverage formal clean \
-	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+	lint-format $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
 
-ci: lint elab test formal mutants
+# Run the short steps side by side, then each simulation step on every job
+FORMAL_JOBS ?= $(JOBS)
+ci:
+	$(MAKE) --no-print-directory -j$(JOBS) lint elab test-model formal FORMAL_JOBS=4
+	$(MAKE) --no-print-directory test-sim
+	$(MAKE) --no-print-directory coverage
+	$(MAKE) --no-print-directory mutants
 
-# Verilator and slang on each build
-lint: $(addprefix lint-,$(BUILDS))
+# Verilator and slang on each build, Verible formatting of the RTL
+lint: $(addprefix lint-,$(BUILDS)) lint-format
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	@echo "lint: verilator -Wall, build $*"
@@ -32,6 +41,20 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	  $(foreach p,$(PARAMS_$*),-G$(p)) $(LINT_WAIVERS) -f $(RTL_F)
 	@echo "lint: slang, build $*"
 	$(SLANG) --quiet --top $(TOP) $(foreach p,$(PARAMS_$*),-G $(p)) -f $(RTL_F)
+
+# Exit code 1 means the file would change; anything else is a failure to check
+lint-format: $(FORMAT_FLAGS)
+	@echo "lint: verible format check of $(words $(FORMAT_FILES)) RTL files"
+	@failed=0; \
+	for file in $(FORMAT_FILES); do \
+	  $(VERIBLE_FORMAT) --flagfile=$(FORMAT_FLAGS) --verify $$file >/dev/null 2>&1; \
+	  code=$$?; \
+	  if [ $$code -eq 1 ]; then echo "lint: format differs: $$file"; failed=1; \
+	  elif [ $$code -ne 0 ]; then echo "lint: format check could not run on $$file (exit $$code)"; failed=1; \
+	  fi; \
+	done; \
+	if [ $$failed -eq 0 ]; then echo "lint: format check passed"; fi; \
+	exit $$failed
 
 # Whole-design read for latches, loops, undriven and multiply driven nets
 elab: $(addprefix elab-,$(BUILDS))
@@ -49,10 +72,12 @@ test-model:
 	@echo "test: reference model self-tests"
 	cd dv/model && $(PYTHON) -m pytest -q tests
 
+# RECORD=1 keeps this run's times in dv/tests/durations.txt
 test-sim:
 	@echo "test: simulations"
-	$(PYTHON) dv/scripts/run_tests.py --sim "$(SIM_RUN)" --out $(BUILD)/test \
-	  --random-state "$(SIM_RANDOM_STATE)" --jobs $(JOBS) --only "$(ONLY)" $(TEST_LISTS)
+	$(PYTHON) dv/scripts/run_tests.py --sim "$(SIM_RUN) $(SIM_CACHE)" --out $(BUILD)/test \
+	  --random-state "$(SIM_RANDOM_STATE)" --jobs $(JOBS) --only "$(ONLY)" \
+	  $(if $(RECORD),--record) $(TEST_LISTS)
 
 # Accuracy of the fixed-point path against the floating-point model (T2)
 ACCURACY_TRIALS ?= 200
@@ -79,15 +104,18 @@ mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --sim "$(SIM_RUN)" --out $(BUILD)/mutants \
 	  --random-state "$(SIM_RANDOM_STATE)" --jobs $(JOBS) dv/mutants/mutants.tsv
 
-# Line and branch coverage of the simulations, with the cover points
-COVERAGE_LISTS ?= dv/tests/unit.txt
+# Line and branch coverage of the unit and top-level simulations, with the cover points
+COVERAGE_LISTS ?= $(TEST_LISTS)
+COVERAGE_BUILD_JOBS ?= 2
 coverage:
+	@echo "coverage: Verilator on $(COVERAGE_LISTS), floor 90% of lines and branches"
 	$(PYTHON) dv/coverage/run_coverage.py --verilator $(VERILATOR) --out $(BUILD)/coverage \
-	  --jobs $(JOBS) --only "$(ONLY)" --extra-list dv/formal/ctr_props.f $(COVERAGE_LISTS)
+	  --jobs $(JOBS) --build-jobs $(COVERAGE_BUILD_JOBS) --only "$(ONLY)" \
+	  --extra-list dv/formal/ctr_props.f $(COVERAGE_LISTS)
 
 # Proofs of the ring, reservation and buffer pool properties
 formal:
-	$(PYTHON) dv/formal/run_formal.py --out $(BUILD)/formal --jobs $(JOBS) --only "$(ONLY)"
+	$(PYTHON) dv/formal/run_formal.py --out $(BUILD)/formal --jobs $(FORMAL_JOBS) --only "$(ONLY)"
 
 clean:
 	rm -rf $(BUILD)
