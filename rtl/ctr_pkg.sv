@@ -115,10 +115,10 @@ package ctr_pkg;
 
   // Correlator outcome
   typedef enum logic [2:0] {
-    CORR_OK      = 3'd0,
-    CORR_EDGE    = 3'd1,
-    CORR_EMPTY   = 3'd2,
-    CORR_ABORTED = 3'd3,
+    CORR_OK        = 3'd0,
+    CORR_EDGE      = 3'd1,
+    CORR_EMPTY     = 3'd2,
+    CORR_ABORTED   = 3'd3,
     CORR_UNSETTLED = 3'd4
   } corr_status_e;
 
@@ -135,9 +135,9 @@ package ctr_pkg;
 
   // NCO state that mixed input sample `sample_time`
   typedef struct packed {
-    sample_time_t      sample_time;
-    logic [31:0]       phase;
-    logic [31:0]       cycles;
+    sample_time_t       sample_time;
+    logic [31:0]        phase;
+    logic [31:0]        cycles;
     logic signed [31:0] freq;
     logic signed [31:0] rate;
   } nco_latch_t;
@@ -145,7 +145,7 @@ package ctr_pkg;
   // Decimated slot output
   typedef struct packed {
     slot_t        slot;
-    iq_t          sample;
+    iq_t sample;
     sample_time_t stamp;
     nco_latch_t   nco;
   } dec_sample_t;
@@ -161,10 +161,10 @@ package ctr_pkg;
 
   // Per-window correlation settings, frozen when the window opens
   typedef struct packed {
-    logic [63:0]  preamble;
-    logic [6:0]   preamble_len;
-    decim_t       decim;
-    logic [6:0]   offsets;
+    logic [63:0] preamble;
+    logic [6:0]  preamble_len;
+    decim_t      decim;
+    logic [6:0]  offsets;
   } corr_cfg_t;
 
   // Window descriptor
@@ -222,22 +222,22 @@ package ctr_pkg;
 
   // Acquisition job
   typedef struct packed {
-    channel_t                        channel;
-    client_t                         client;
-    generation_t                     generation;
-    logic [2:0]                      bursts;
-    buffer_t [MAX_BURSTS-1:0]        buffer;
-    sample_time_t [MAX_BURSTS-1:0]   first_time;
-    grid_offset_t [MAX_BURSTS-1:0]   grid_offset;
-    nco_latch_t                      last_nco;
-    sample_time_t                    last_close;
-    corr_cfg_t                       cfg;
-    logic [5:0]                      guard_rows;
-    logic signed [31:0]              centre_freq;
-    logic signed [31:0]              centre_rate;
-    logic [4:0]                      hypotheses;
-    cfar_cfg_t                       cfar;
-    logic [2:0]                      verify_count;
+    channel_t                      channel;
+    client_t                       client;
+    generation_t                   generation;
+    logic [2:0]                    bursts;
+    buffer_t [MAX_BURSTS-1:0]      buffer;
+    sample_time_t [MAX_BURSTS-1:0] first_time;
+    grid_offset_t [MAX_BURSTS-1:0] grid_offset;
+    nco_latch_t                    last_nco;
+    sample_time_t                  last_close;
+    corr_cfg_t                     cfg;
+    logic [5:0]                    guard_rows;
+    logic signed [31:0]            centre_freq;
+    logic signed [31:0]            centre_rate;
+    logic [4:0]                    hypotheses;
+    cfar_cfg_t                     cfar;
+    logic [2:0]                    verify_count;
   } acq_job_t;
 
   // Detection
@@ -251,10 +251,10 @@ package ctr_pkg;
 
   // Engine result
   typedef struct packed {
-    acq_job_t                   job;
-    logic [3:0]                 count;
-    peak_t [MAX_PEAKS-1:0]      peaks;
-    logic [19:0]                cycles;
+    acq_job_t              job;
+    logic [3:0]            count;
+    peak_t [MAX_PEAKS-1:0] peaks;
+    logic [19:0]           cycles;
   } acq_result_t;
 
   // Verified acquisition passed to the tracking bank
