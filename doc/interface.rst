@@ -442,7 +442,11 @@ Offsets are from the channel window ``0x400 + 64 * n`` of the owner's page.
    * - ``0x18``
      - ``START_LO``
      - RW
-     - Predicted preamble start of the first window [31:0]. Reset 0.
+     - Predicted preamble start of the first window (sequence number 0)
+       [31:0]. The window is captured when it lies at least
+       (20 + offsets / 2) *R* + 64 input samples after the sample time at
+       which the tracking bank takes the enable. An earlier window still
+       yields its record, as a miss (see the tracking bank chapter). Reset 0.
    * - ``0x1C``
      - ``START_HI``
      - RW
@@ -568,7 +572,11 @@ for every burst of a channel, so it cancels in time differences at one *R*.
 The carrier phase refers to the same instant.
 
 A record without a measurement carries the predicted time of arrival,
-Doppler and rate, and its miss reason.
+Doppler and rate, and its miss reason. A window that would start before its
+slot has settled after the channel's NCO update is not captured. It still
+yields a record, with miss reason 5 (1 while the channel is acquiring), so
+that every burst period of a running channel has exactly one record and the
+sequence numbers of a channel are contiguous.
 
 Rings and the DMA
 -----------------

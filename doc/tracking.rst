@@ -214,7 +214,8 @@ The window is measured when ``status`` is ``CORR_OK``, ``cn0`` is at least
 ``chan_cfg.lock_threshold`` and the lock state is not ``LOCK_ACQUIRING``.
 Otherwise it is a miss. With *g*\ :sub:`t`, *g*\ :sub:`f` and
 *g*\ :sub:`r` the unsigned gains ``gain_time``, ``gain_freq`` and
-``gain_rate``, a measurement corrects the state:
+``gain_rate``, and *k* the rate gain shift ``gain_rate_shift`` (0 to 7), a
+measurement corrects the state:
 
 .. code-block:: text
 
@@ -222,13 +223,31 @@ Otherwise it is a miss. With *g*\ :sub:`t`, *g*\ :sub:`f` and
    ef = resid_freq
    T  = (T + ((et * gt) >> 16)) mod 2^54
    F  = wrap48(F + ef * gf)
-   W  = wrap32(W + ((ef * gr) >> 2))
-   J  = wrap32(J + ((ef * gr) >> 5))
+   W  = wrap32(W + ((ef * gr * 2^k) >> 2))
+   J  = wrap32(J + ((ef * gr * 2^k) >> 5))
 
-On a miss the state is kept and the channel coasts. So *g*\ :sub:`t` and
-*g*\ :sub:`f` are fractions in units of 2\ :sup:`-16`, and the rate gain
-that removes a frequency error within one period *P* is about 2\ :sup:`34`
-/ *P*. The jerk term always takes 1/8 of the rate correction.
+The shift is applied to the exact product before the right shift, so the low
+bits of the rate and jerk corrections are not lost. On a miss the state is
+kept and the channel coasts. *g*\ :sub:`t` and *g*\ :sub:`f` are fractions
+in units of 2\ :sup:`-16`. The rate correction moves the frequency by
+*ef* *g*\ :sub:`r` 2\ :sup:`k` *P* / 2\ :sup:`34` over one period *P*, and
+the jerk term always takes 1/8 of the rate correction.
+
+Choosing the gains
+~~~~~~~~~~~~~~~~~~
+
+The loop removes a frequency error fastest with *g*\ :sub:`f` = 65,535 and
+*g*\ :sub:`r` 2\ :sup:`k` = 2\ :sup:`34` / *P*. A 16-bit rate gain reaches
+this only for periods of 262,144 samples and more, so you set *k* for shorter
+periods. At ``PERIOD_MIN`` (32,768 samples) the setting is ``gain_rate`` =
+0x8000 and *k* = 4.
+
+With these gains a frequency step of size *D* that the first measured window
+after the step sees in full is removed within three periods. That window
+measures ``resid_freq`` = *D*, the next one about -*D* (the rate correction
+overshoots by the jerk term), and from the fourth window on every residual is
+below *D* / 16 in magnitude and decays by about 0.87 per period. The slow
+decay is set by the fixed jerk fraction, not by the gains.
 
 Lock state and misses
 ~~~~~~~~~~~~~~~~~~~~~
@@ -294,14 +313,17 @@ the window and its NCO update are:
    fS     = wrap48(F' - ((W' * sat32(s48(Tn - start))) >> 16))
 
 If ``time_reached(start, E + settle(R))`` is false, the window would start
-before the slot has settled after the update. The state is then propagated by
-one more period and the test is repeated. Each skipped period yields no window
-and no record and does not advance ``seq``. After ``MAX_PASSES`` skipped
-periods the window is opened where it is.
+before the slot has settled after the update, so it cannot be captured. It is
+not opened, but it still counts as a window of the channel: it takes the next
+sequence number and yields a miss record (see "Windows that cannot settle").
+The state is then propagated by one more period (*s* = *P*) and the test is
+repeated for the following window. After ``MAX_PASSES`` windows that cannot
+settle, the next window is opened where it is.
 
 The window descriptor has ``slot`` = ``channel`` = ``buffer`` = *c*,
 ``client`` = ``chan_owner_i[c]``, ``generation`` = the new generation,
-``seq`` = ``seq`` + 1, ``kind`` = ``WIN_EMPTY`` when the new lock state is
+``seq`` = the window's sequence number (``seq`` + 1 after a result, 0 after
+a start, plus one for each window before it that could not settle), ``kind`` = ``WIN_EMPTY`` when the new lock state is
 ``LOCK_ACQUIRING`` and ``WIN_TRACK`` otherwise, ``burst`` = 0, ``start``,
 ``length`` = ``offsets`` + 255 and ``cfg`` = ``chan_cfg.corr``. The NCO update
 has ``slot`` = *c*, ``epoch`` = *E*, ``freq`` = low 32 bits of fE >> 16,
@@ -311,7 +333,8 @@ The window of an acquiring channel without a pending hand-off is also sent on
 ``acq_window_o`` with ``centre_freq`` = low 32 bits of fS >> 16 and
 ``centre_rate`` = *W'*, the words valid at the window's start.
 
-The state RAM then holds (*T'*, *F'*, *W'*, *J'*) and the new ``seq``.
+The state RAM then holds (*T'*, *F'*, *W'*, *J'*) and the sequence number
+of the opened window.
 
 Records
 -------
@@ -364,6 +387,47 @@ threshold.
      - ``misses`` after the update (0 for a channel that is not running)
    * - ``reserved``
      - 0
+
+Windows that cannot settle
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A window that cannot settle (see "Next window") has no correlator result, so
+the bank writes its record itself, with ``record_client_o`` =
+``chan_owner_i[c]``. *T'*, *F'* and *W'* are the window's predicted state, and
+the lock state is the one that the opened window will have (after the lock
+and miss step, ``LOCK_PULL_IN`` after a hand-off is taken, and the start lock
+state after a start).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Field
+     - Value
+   * - ``toa``
+     - *T'*
+   * - ``channel``
+     - *c*
+   * - ``lock_state``
+     - The lock state above
+   * - ``miss_reason``
+     - ``MISS_ACQUIRING`` when the lock state is ``LOCK_ACQUIRING``, else
+       ``MISS_NOT_SETTLED``
+   * - ``doppler``
+     - sat32((*x* ``C_DOPPLER`` + 2\ :sup:`23`) >> 24) with *x* = *F'* >> 16
+   * - ``doppler_rate``
+     - (*W'* ``C_RATE`` + 2\ :sup:`31`) >> 32
+   * - ``carrier_phase``, ``cn0``, ``flags``, ``reserved``
+     - 0
+   * - ``seq``
+     - The window's sequence number
+   * - ``misses``
+     - ``misses`` as written to the state RAM (0 after a start or a loss of
+       lock)
+
+Such a window changes neither ``misses`` nor ``hits``, because the channel
+did not try to measure it. The flags of a hand-off or a new configuration go
+to the window that is opened.
 
 The NCO latch of a window refers to input sample ``nco.sample_time``, the
 sample that completed the window's first decimated output, and not to the
@@ -431,8 +495,17 @@ is 0, ``misses`` and ``hits`` are 0, and the state is *T* = 64
 ``LOCK_ACQUIRING``, and with ``warm`` = 1 it is ``LOCK_PULL_IN``, so an almanac
 prediction is tracked at once. The first window is built as in "Next window"
 with *s* = 0 and *E* = ``now_i`` + ``LEAD``, where ``now_i`` is sampled when
-the bank takes the enable. If it would start before *E* + ``settle(R)``, it
-moves by whole periods. Its sequence number is 0.
+the bank takes the enable. Its sequence number is 0. It is captured when
+
+.. code-block:: text
+
+   time_reached(START - h R, now_i + LEAD + settle(R))
+
+that is, when ``START`` is at least (20 + *h*) *R* + 64 input samples after
+``now_i``. Otherwise it cannot settle and yields its miss record with
+sequence number 0, and the channel goes on by whole periods as for any
+window, so the first window that is opened has the next free sequence
+number.
 
 A channel is stopped when ``chan_cfg_i[c].enable`` is low and the channel is
 running. The generation changes, the lock state becomes ``LOCK_ACQUIRING``, a
@@ -446,7 +519,8 @@ Order of inputs
 
 The datapath takes at most one input per cycle, in this priority:
 
-#. a state still being propagated (skipped periods, hand-off search),
+#. a state still being propagated (windows that cannot settle, hand-off
+   search),
 #. the correlator result at the head of its stream,
 #. the hand-off,
 #. a stop, lowest channel first,
@@ -454,9 +528,10 @@ The datapath takes at most one input per cycle, in this priority:
 
 An input is taken only if no other input of its channel is in the datapath,
 so two updates of one channel never overlap. A held result or hand-off stalls
-its stream until the channel's earlier input has left. The datapath accepts
-an input in every cycle, so its initiation interval is one cycle, and its
-latency is fixed:
+its stream until the channel's earlier input has left. The chosen input is
+registered before the channel state is read. The datapath accepts an input in
+every cycle, so its initiation interval is one cycle, and its latency is
+fixed:
 
 .. list-table::
    :header-rows: 1
@@ -467,13 +542,17 @@ latency is fixed:
    * - ``cfg_epoch_valid_o``
      - 1
    * - Record and loss-of-lock pulse
-     - 23
+     - 24
+   * - Record of the *p*-th window of the input that cannot settle
+     - 24 + 67 *p*
    * - Window (queued), NCO update, acquisition window, ack, abort
-     - 67, plus 66 for each further propagation
+     - 68, plus 67 for each further propagation
 
-Records leave in the order the results were taken. The other outputs of
+The records of one channel leave in window order, with contiguous
+sequence numbers from 0 at the enable. Records of different channels can
+interleave in another order than their inputs. The other outputs of
 different channels can leave in another order than their inputs, because a
-hand-off search or a skipped period takes extra passes, so an ack must be
+hand-off search or a window that cannot settle takes extra passes, so an ack must be
 matched to its hand-off by channel. The records, NCO updates, aborts,
 acquisition windows, acks and loss-of-lock pulses are always accepted. Window descriptors pass a 24-entry queue, which
 cannot overflow because a channel queues its next window only after its
