@@ -111,8 +111,10 @@ The constants are:
 
 The settling time covers the channelizer's CIC and FIR group delay of
 17 *R* + 1 input samples with a margin of 3 *R* - 1. *K* is computed by the
-shared divider after reset and whenever ``carrier_freq_i`` changes, and it
-is valid 60 cycles later. It is 0 until the first division after
+bank's own divider, one quotient bit every two cycles, after reset and
+whenever ``carrier_freq_i`` changes. A division starts in the cycle the
+divider is idle and finds a new value, and *K* is valid 116 cycles after that,
+so at most 232 cycles after a change. It is 0 until the first division after
 reset ends, so you must write the carrier frequency before you enable a
 channel, and you should change it only while every channel is disabled.
 
@@ -247,7 +249,10 @@ after the step sees in full is removed within three periods. That window
 measures ``resid_freq`` = *D*, the next one about -*D* (the rate correction
 overshoots by the jerk term), and from the fourth window on every residual is
 below *D* / 16 in magnitude and decays by about 0.87 per period. The slow
-decay is set by the fixed jerk fraction, not by the gains.
+decay is set by the fixed jerk fraction, not by the gains. The rate word
+limits the step. After the first correction *W* + *J* is 1.125 *D*
+2\ :sup:`32` / *P*, so *D* must stay below *P* / 2.25 frequency words
+(14,563 words or about 95 Hz at ``PERIOD_MIN``), or *W* wraps.
 
 Lock state and misses
 ~~~~~~~~~~~~~~~~~~~~~

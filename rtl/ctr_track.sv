@@ -53,6 +53,7 @@ module ctr_track
   localparam int unsigned STATE_W = $bits(track_state_t);
   localparam int unsigned DESC_W = $bits(window_desc_t);
   localparam int unsigned CHAN_ADDR_W = $clog2(NUM_CHANNELS);
+  localparam int unsigned CHAN_SPAN = 2 ** $bits(channel_t);
 
   // Channel flags
   logic        [NUM_CHANNELS-1:0] running_q;
@@ -62,18 +63,39 @@ module ctr_track
   lock_state_e [NUM_CHANNELS-1:0] lock_q;
   generation_t [NUM_CHANNELS-1:0] generation_q;
 
+  // Channel tables padded to every channel number
+  logic        [   CHAN_SPAN-1:0] running_pad;
+  logic        [   CHAN_SPAN-1:0] outstanding_pad;
+  logic        [   CHAN_SPAN-1:0] inflight_pad;
+  logic        [   CHAN_SPAN-1:0] pending_pad;
+  logic        [   CHAN_SPAN-1:0] cfg_pending_pad;
+  lock_state_e [   CHAN_SPAN-1:0] lock_pad;
+  generation_t [   CHAN_SPAN-1:0] generation_pad;
+  chan_cfg_t   [   CHAN_SPAN-1:0] cfg_pad;
+  client_t     [   CHAN_SPAN-1:0] owner_pad;
+
+  assign running_pad = CHAN_SPAN'(running_q);
+  assign outstanding_pad = CHAN_SPAN'(outstanding_q);
+  assign inflight_pad = CHAN_SPAN'(inflight_q);
+  assign pending_pad = CHAN_SPAN'(pending_q);
+  assign cfg_pending_pad = CHAN_SPAN'(cfg_pending_i);
+  assign lock_pad = $bits(lock_pad)'(lock_q);
+  assign generation_pad = $bits(generation_pad)'(generation_q);
+  assign cfg_pad = $bits(cfg_pad)'(chan_cfg_i);
+  assign owner_pad = $bits(owner_pad)'(chan_owner_i);
+
   // Divide fs 2^32 by the carrier frequency
-  logic                           div_start;
-  logic                           div_valid;
-  logic        [     K_NUM_W-1:0] div_quotient;
-  logic                           div_busy_q;
-  logic                           div_done_q;
-  logic        [            31:0] div_carrier_q;
-  logic        [            31:0] carrier_const_q;
+  logic               div_start;
+  logic               div_valid;
+  logic [K_NUM_W-1:0] div_quotient;
+  logic               div_busy_q;
+  logic               div_done_q;
+  logic [       31:0] div_carrier_q;
+  logic [       31:0] carrier_const_q;
 
   assign div_start = !div_busy_q && (!div_done_q || carrier_freq_i != div_carrier_q);
 
-  ctr_div #(
+  ctr_track_div #(
       .N_W(K_NUM_W),
       .D_W(32)
   ) u_div (
@@ -166,13 +188,13 @@ module ctr_track
   logic         take_start;
   logic         take_new;
   channel_t     take_channel;
-  track_token_t entry_token;
+  track_token_t select_token;
 
   assign result_channel = result_i.close.window.channel;
   assign handoff_channel = handoff_i.channel;
-  assign take_result = active_q && !recirculate && result_valid_i && !inflight_q[result_channel];
+  assign take_result = active_q && !recirculate && result_valid_i && !inflight_pad[result_channel];
   assign take_handoff = active_q && !recirculate && !take_result && handoff_valid_i &&
-      !inflight_q[handoff_channel];
+      !inflight_pad[handoff_channel];
   assign take_stop = active_q && !recirculate && !take_result && !take_handoff && stop_any;
   assign take_start = active_q && !recirculate && !take_result && !take_handoff && !take_stop &&
       start_any;
@@ -193,51 +215,85 @@ module ctr_track
   end
 
   always_comb begin
-    entry_token = '0;
+    select_token = '0;
     if (recirculate) begin
-      entry_token = out_token;
-      entry_token.first = 1'b0;
-      entry_token.pass = out_token.pass + 8'd1;
-      entry_token.prop_toa = out_token.toa_next;
-      entry_token.prop_freq = out_token.freq_next;
-      entry_token.prop_rate = out_token.rate_next;
+      select_token = out_token;
+      select_token.first = 1'b0;
+      select_token.pass = out_token.pass + 8'd1;
+      select_token.prop_toa = out_token.toa_next;
+      select_token.prop_freq = out_token.freq_next;
+      select_token.prop_rate = out_token.rate_next;
     end else begin
-      entry_token.first = 1'b1;
-      entry_token.channel = take_channel;
-      entry_token.running = running_q[take_channel];
-      entry_token.lock = lock_q[take_channel];
-      entry_token.generation = generation_q[take_channel];
-      entry_token.pending = pending_q[take_channel];
-      entry_token.now = now_i;
+      select_token.first = 1'b1;
+      select_token.channel = take_channel;
+      select_token.now = now_i;
       if (take_result) begin
-        entry_token.op = OP_RESULT;
-        entry_token.status = result_i.status;
-        entry_token.cn0 = result_i.cn0;
-        entry_token.toa_meas = result_i.toa;
-        entry_token.resid = result_i.resid_freq;
-        entry_token.angle = result_i.angle;
-        entry_token.nco = result_i.close.nco;
-        entry_token.close_time = result_i.close.close_time;
-        entry_token.window_seq = result_i.close.window.seq;
-        entry_token.client = result_i.close.window.client;
+        select_token.op = OP_RESULT;
+        select_token.status = result_i.status;
+        select_token.cn0 = result_i.cn0;
+        select_token.toa_meas = result_i.toa;
+        select_token.resid = result_i.resid_freq;
+        select_token.angle = result_i.angle;
+        select_token.nco = result_i.close.nco;
+        select_token.close_time = result_i.close.close_time;
+        select_token.window_seq = result_i.close.window.seq;
+        select_token.client = result_i.close.window.client;
       end else if (take_handoff) begin
-        entry_token.op = OP_HANDOFF;
-        entry_token.toa_meas = handoff_i.toa;
-        entry_token.handoff_time = handoff_i.handoff_time;
-        entry_token.handoff_freq = handoff_i.freq;
-        entry_token.handoff_rate = handoff_i.rate;
-        entry_token.accept = running_q[take_channel] && outstanding_q[take_channel] &&
-            lock_q[take_channel] == LOCK_ACQUIRING && !pending_q[take_channel] &&
-            generation_q[take_channel] == handoff_i.generation;
+        select_token.op = OP_HANDOFF;
+        select_token.toa_meas = handoff_i.toa;
+        select_token.handoff_time = handoff_i.handoff_time;
+        select_token.handoff_freq = handoff_i.freq;
+        select_token.handoff_rate = handoff_i.rate;
+        select_token.handoff_generation = handoff_i.generation;
       end else if (take_stop) begin
-        entry_token.op = OP_STOP;
+        select_token.op = OP_STOP;
       end else begin
-        entry_token.op = OP_START;
+        select_token.op = OP_START;
       end
     end
   end
 
-  // Channel state RAM, read as the input is taken
+  // Register the chosen input before the channel state is read
+  // The flags of a channel cannot change between the two cycles, because only
+  // the exit of the channel's own token writes them and none is in flight.
+  logic         skid_valid_q;
+  track_token_t skid_q;
+  track_token_t skid_token;
+  channel_t     skid_channel;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skid_valid_q <= 1'b0;
+    end else begin
+      skid_valid_q <= recirculate || take_new;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (recirculate || take_new) begin
+      skid_q <= select_token;
+    end
+  end
+
+  assign skid_channel = skid_q.channel;
+  assign cfg_epoch_valid_o = skid_valid_q && skid_q.first && skid_q.op == OP_RESULT;
+  assign cfg_epoch_channel_o = skid_channel;
+
+  always_comb begin
+    skid_token = skid_q;
+    if (skid_q.first) begin
+      skid_token.running = running_pad[skid_channel];
+      skid_token.lock = lock_pad[skid_channel];
+      skid_token.generation = generation_pad[skid_channel];
+      skid_token.pending = pending_pad[skid_channel];
+      skid_token.cfg_pending = cfg_pending_pad[skid_channel];
+      skid_token.accept = running_pad[skid_channel] && outstanding_pad[skid_channel] &&
+          lock_pad[skid_channel] == LOCK_ACQUIRING && !pending_pad[skid_channel] &&
+          generation_pad[skid_channel] == skid_q.handoff_generation;
+    end
+  end
+
+  // Channel state RAM, read from the skid register
   logic                           state_we;
   logic         [CHAN_ADDR_W-1:0] state_waddr;
   track_state_t                   state_wdata;
@@ -252,14 +308,14 @@ module ctr_track
       .we_i   (state_we),
       .waddr_i(state_waddr),
       .wdata_i(state_wdata),
-      .re_i   (take_new),
-      .raddr_i(take_channel[CHAN_ADDR_W-1:0]),
+      .re_i   (skid_valid_q && skid_q.first),
+      .raddr_i(skid_channel[CHAN_ADDR_W-1:0]),
       .rdata_o(state_rdata_raw)
   );
 
   assign state_rdata = track_state_t'(state_rdata_raw);
 
-  // Entry register and configuration epoch
+  // Entry register
   logic         entry_valid_q;
   track_token_t entry_q;
   track_token_t pipe_token;
@@ -268,22 +324,18 @@ module ctr_track
     if (!rst_ni) begin
       entry_valid_q <= 1'b0;
     end else begin
-      entry_valid_q <= recirculate || take_new;
+      entry_valid_q <= skid_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    entry_q <= entry_token;
+    entry_q <= skid_token;
   end
-
-  assign cfg_epoch_valid_o   = entry_valid_q && entry_q.first && entry_q.op == OP_RESULT;
-  assign cfg_epoch_channel_o = entry_q.channel;
 
   always_comb begin
     pipe_token = entry_q;
     if (entry_q.first) begin
       pipe_token.state = state_rdata;
-      pipe_token.cfg_pending = cfg_pending_i[entry_q.channel];
     end
   end
 
@@ -304,7 +356,15 @@ module ctr_track
       .out_token_o(record_token)
   );
 
-  assign record_valid = update_valid && record_token.first && record_token.op == OP_RESULT;
+  // A result yields its record, and a recirculated start or result the record of
+  // the window that could not settle
+  logic record_first;
+  logic record_skip;
+
+  assign record_first = update_valid && record_token.first && record_token.op == OP_RESULT;
+  assign record_skip = update_valid && !record_token.first &&
+      (record_token.op == OP_RESULT || record_token.op == OP_START);
+  assign record_valid = record_first || record_skip;
 
   ctr_track_prop u_prop (
       .clk_i          (clk_i),
@@ -319,11 +379,13 @@ module ctr_track
 
   // Build the record
   record_t record_d;
+  client_t record_client_d;
 
   always_comb begin
     track_token_t t;
     t = record_token;
     record_d = '0;
+    record_client_d = t.client;
     record_d.channel = t.channel;
     record_d.seq = t.window_seq;
     record_d.cn0 = t.cn0;
@@ -345,6 +407,20 @@ module ctr_track
     end else begin
       record_d.lock_state = LOCK_ACQUIRING;
     end
+
+    // Miss record of a window that could not settle
+    if (!t.first) begin
+      record_d = '0;
+      record_client_d = owner_pad[t.channel];
+      record_d.channel = t.channel;
+      record_d.seq = t.open_seq;
+      record_d.toa = t.prop_toa;
+      record_d.lock_state = t.lock_final;
+      record_d.miss_reason = (t.lock_final == LOCK_ACQUIRING) ? MISS_ACQUIRING : MISS_NOT_SETTLED;
+      record_d.doppler = t.doppler;
+      record_d.doppler_rate = t.doppler_rate;
+      record_d.misses = t.lost ? '0 : t.misses_new;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -353,13 +429,13 @@ module ctr_track
       lock_lost_valid_o <= 1'b0;
     end else begin
       record_valid_o    <= record_valid;
-      lock_lost_valid_o <= record_valid && record_token.running && record_token.lost;
+      lock_lost_valid_o <= record_first && record_token.running && record_token.lost;
     end
   end
 
   always_ff @(posedge clk_i) begin
     record_o            <= record_d;
-    record_client_o     <= record_token.client;
+    record_client_o     <= record_client_d;
     lock_lost_channel_o <= record_token.channel;
   end
 
@@ -373,7 +449,7 @@ module ctr_track
   chan_cfg_t    exit_cfg;
 
   assign exit_channel = out_token.channel;
-  assign exit_cfg = chan_cfg_i[exit_channel];
+  assign exit_cfg = cfg_pad[exit_channel];
   assign exit_open = finish && ((out_token.op == OP_RESULT && out_token.running) ||
       out_token.op == OP_START);
   assign handoff_accepted = out_token.accept && out_token.handoff_done;
@@ -385,9 +461,9 @@ module ctr_track
     exit_window = '0;
     exit_window.slot = exit_channel;
     exit_window.channel = exit_channel;
-    exit_window.client = chan_owner_i[exit_channel];
+    exit_window.client = owner_pad[exit_channel];
     exit_window.generation = out_token.generation_new;
-    exit_window.seq = (out_token.op == OP_START) ? '0 : out_token.state.seq + 32'd1;
+    exit_window.seq = out_token.open_seq;
     exit_window.kind = (out_token.lock_final == LOCK_ACQUIRING) ? WIN_EMPTY : WIN_TRACK;
     exit_window.buffer = buffer_t'(exit_channel);
     exit_window.start = out_token.start;
@@ -408,16 +484,15 @@ module ctr_track
       state_wdata.jerk = out_token.prop_jerk;
       state_wdata.win_handoff = out_token.take_handoff;
       state_wdata.win_retuned = out_token.cfg_pending;
+      state_wdata.seq = out_token.open_seq;
       if (out_token.op == OP_START) begin
-        state_wdata.seq = '0;
         state_wdata.misses = '0;
         state_wdata.hits = '0;
         state_wdata.win_retuned = 1'b0;
         state_wdata.win_handoff = 1'b0;
       end else begin
-        state_wdata.seq = out_token.state.seq + 32'd1;
         state_wdata.misses = out_token.lost ? '0 : out_token.misses_new;
-        state_wdata.hits = (out_token.lost || out_token.take_handoff) ? '0 : out_token.hits_new;
+        state_wdata.hits   = (out_token.lost || out_token.take_handoff) ? '0 : out_token.hits_new;
       end
     end else if (finish && out_token.op == OP_HANDOFF && handoff_accepted) begin
       state_we = 1'b1;
@@ -493,7 +568,7 @@ module ctr_track
     end else begin
       update_valid_o      <= exit_open;
       acq_window_valid_o  <= exit_acq;
-      abort_valid_o       <= finish && out_token.op == OP_STOP && outstanding_q[exit_channel];
+      abort_valid_o       <= finish && out_token.op == OP_STOP && outstanding_pad[exit_channel];
       handoff_ack_valid_o <= finish && out_token.op == OP_HANDOFF;
     end
   end
@@ -545,9 +620,10 @@ module ctr_track
   `CTR_ASSERT(open_hold_a, open_valid_o && !open_ready_i |=> open_valid_o && $stable(open_o))
   `CTR_ASSERT(result_channel_a, result_valid_i |-> 32'(result_channel) < NUM_CHANNELS)
   `CTR_ASSERT(handoff_channel_a, handoff_valid_i |-> 32'(handoff_channel) < NUM_CHANNELS)
-  `CTR_ASSERT(result_outstanding_a, take_result |-> outstanding_q[result_channel])
-  `CTR_ASSERT(entry_free_a, take_new |-> !inflight_q[take_channel])
-  `CTR_ASSERT(exit_inflight_a, out_valid |-> inflight_q[exit_channel])
+  `CTR_ASSERT(result_outstanding_a, take_result |-> outstanding_pad[result_channel])
+  `CTR_ASSERT(entry_free_a, take_new |-> !inflight_pad[take_channel])
+  `CTR_ASSERT(exit_inflight_a, out_valid |-> inflight_pad[exit_channel])
+  `CTR_ASSERT(exit_channel_a, out_valid |-> 32'(exit_channel) < NUM_CHANNELS)
   `CTR_ASSERT(queue_bound_a, 32'(fifo_count) <= NUM_CHANNELS)
   `CTR_ASSERT_KNOWN(record_valid_known_a, record_valid_o)
   `CTR_ASSERT_KNOWN(open_valid_known_a, open_valid_o)

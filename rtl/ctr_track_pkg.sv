@@ -18,6 +18,12 @@ package ctr_track_pkg;
   localparam int unsigned STEP_W = 33;
   localparam int unsigned SQUARE_W = 2 * STEP_W;
 
+  // A period square is below 2^64, so the cube multiplier takes one bit less
+  localparam int unsigned STEP_SQUARE_W = SQUARE_W - 1;
+
+  // Rate correction before the shift right, with room for the rate gain shift
+  localparam int unsigned RATE_CORR_W = 56;
+
   typedef logic signed [FREQ_W-1:0] freq_t;
 
   // Digits of a ctr_mult operand, the top digit one bit wider
@@ -93,29 +99,33 @@ package ctr_track_pkg;
     sample_time_t       handoff_time;
     logic signed [31:0] handoff_freq;
     logic signed [31:0] handoff_rate;
+    generation_t        handoff_generation;
     sample_time_t       now;
 
     // State read from the RAM, corrected on a measurement
     track_state_t state;
 
     // Measurement
-    toa_t                       time_diff;
-    toa_t                       phase_diff;
-    logic signed [31:0]         time_error;
-    logic signed [32:0]         freq_sum;
-    logic signed [31:0]         phase_dt;
-    logic                       measured;
-    miss_reason_e               reason;
-    lock_state_e                lock_new;
-    logic [7:0]                 misses_new;
-    logic [1:0]                 hits_new;
-    logic                       lost;
-    logic                       restart;
-    logic                       take_handoff;
-    generation_t                generation_new;
-    logic signed [SQUARE_W-1:0] period_square;
-    toa_t                       time_corr;
-    freq_t                      freq_corr;
+    toa_t                          time_diff;
+    toa_t                          phase_diff;
+    logic signed [31:0]            time_error;
+    logic signed [32:0]            freq_sum;
+    logic signed [31:0]            phase_dt;
+    logic                          measured;
+    miss_reason_e                  reason;
+    lock_state_e                   lock_new;
+    logic [7:0]                    misses_new;
+    logic [1:0]                    hits_new;
+    logic                          lost;
+    logic                          restart;
+    logic                          take_handoff;
+    generation_t                   generation_new;
+    logic signed [SQUARE_W-1:0]    period_square;
+    toa_t                          time_corr;
+    freq_t                         freq_corr;
+    logic [2:0]                    rate_shift;
+    logic signed [RATE_CORR_W-1:0] rate_corr;
+    logic signed [31:0]            record_rate;
 
     // Record fields
     logic [63:0]        doppler_product;
@@ -135,40 +145,41 @@ package ctr_track_pkg;
     logic signed [31:0] prop_rate;
     logic signed [31:0] prop_jerk;
     logic [31:0]        step;
+    seq_t               open_seq;
     lock_state_e        lock_final;
     logic [15:0]        settle;
     logic [15:0]        handoff_margin;
 
     // Propagation
-    toa_t               toa_step;
-    logic signed [31:0] rate_next;
-    logic signed [33:0] rate_twice;
-    logic signed [33:0] cubic;
-    freq_t              freq_advance;
-    freq_t              freq_next;
-    logic signed [51:0] phase_linear;
-    logic signed [51:0] phase_cubic;
-    logic signed [51:0] phi;
-    toa_t               delay;
-    toa_t               toa_next;
-    logic [17:0]        half_span;
-    logic [23:0]        start_offset;
-    sample_time_t       epoch;
-    sample_time_t       earliest;
-    sample_time_t       handoff_limit;
-    toa_t               outstanding_half;
-    sample_time_t       start;
-    logic signed [47:0] epoch_dt;
-    logic signed [31:0] start_dt;
-    logic               beyond;
-    logic               reached;
-    seq_t               handoff_count;
-    logic               recirculate;
-    logic               handoff_done;
-    freq_t              epoch_slope;
-    freq_t              start_slope;
-    freq_t              epoch_freq;
-    freq_t              start_freq;
+    toa_t                     toa_step;
+    logic signed [31:0]       rate_next;
+    logic signed [33:0]       rate_twice;
+    logic [STEP_SQUARE_W-1:0] step_square;
+    freq_t                    freq_advance;
+    freq_t                    freq_next;
+    logic signed [51:0]       phase_linear;
+    logic signed [51:0]       phase_cubic;
+    logic signed [51:0]       phi;
+    toa_t                     delay;
+    toa_t                     toa_next;
+    logic [17:0]              half_span;
+    logic [23:0]              start_offset;
+    sample_time_t             epoch;
+    sample_time_t             earliest;
+    sample_time_t             handoff_limit;
+    toa_t                     outstanding_half;
+    sample_time_t             start;
+    logic signed [47:0]       epoch_dt;
+    logic signed [31:0]       start_dt;
+    logic                     beyond;
+    logic                     reached;
+    seq_t                     handoff_count;
+    logic                     recirculate;
+    logic                     handoff_done;
+    freq_t                    epoch_slope;
+    freq_t                    start_slope;
+    freq_t                    epoch_freq;
+    freq_t                    start_freq;
   } track_token_t;
 
 endpackage

@@ -30,7 +30,7 @@ module ctr_track_prop
   localparam int unsigned L_FS = mult_latency(FREQ_W, STEP_W);
   localparam int unsigned L_SPAN = mult_latency(8, 10) + 1;
   localparam int unsigned L_ADV = mult_latency(34, STEP_W) + 1;
-  localparam int unsigned L_CUBE = mult_latency(34, SQUARE_W) + 1;
+  localparam int unsigned L_CUBE = mult_latency(34, STEP_SQUARE_W);
   localparam int unsigned L_DELAY = mult_latency(52, 32);
   localparam int unsigned L_SLOPE = mult_latency(32, 32) + 1;
 
@@ -43,8 +43,9 @@ module ctr_track_prop
   localparam int unsigned ST_OFFSET = ST_SPAN + 1;
   localparam int unsigned ST_ADV = ST_TWICE + L_ADV + 1;
   localparam int unsigned ST_FNEXT = ST_ADV + LA + 1;
-  localparam int unsigned ST_CUBIC = ST_SEL + L_THIRD + 1;
-  localparam int unsigned ST_CUBE = ST_CUBIC + L_CUBE + 1;
+  localparam int unsigned LAUNCH_CUBIC = ST_SEL + L_THIRD;
+  localparam int unsigned LAUNCH_CUBE = LAUNCH_CUBIC + LA;
+  localparam int unsigned ST_CUBE = LAUNCH_CUBE + L_CUBE + 1;
   localparam int unsigned ST_LINEAR = ST_SEL + L_FS + 1;
   localparam int unsigned LAUNCH_PHI = max2(ST_CUBE, ST_LINEAR);
   localparam int unsigned ST_PHI = LAUNCH_PHI + LA + 1;
@@ -78,27 +79,30 @@ module ctr_track_prop
     return value[31:0];
   endfunction
 
-  // Configuration of the token's channel
-  chan_cfg_t cfg_sel;
+  // Configuration of the token's channel, padded to every channel number
+  chan_cfg_t [2**$bits(channel_t)-1:0] cfg_pad;
+  chan_cfg_t                           cfg_sel;
+  chan_cfg_t                           cfg_span;
 
-  assign cfg_sel = chan_cfg_i[tok_q[ST_SEL-1].channel];
+  assign cfg_pad  = $bits(cfg_pad)'(chan_cfg_i);
+  assign cfg_sel  = cfg_pad[tok_q[ST_SEL-1].channel];
+  assign cfg_span = cfg_pad[tok_q[ST_SEL].channel];
 
   // Propagation multipliers
-  logic signed [   STEP_W-1:0] step_sel;
-  logic signed [   STEP_W-1:0] step_twice;
-  logic signed [ SQUARE_W-1:0] square_step;
-  logic signed [         48:0] third_product;
-  logic signed [         66:0] advance_product;
-  logic signed [         80:0] linear_product;
-  logic signed [         17:0] span_product;
-  logic signed [SQUARE_W+33:0] cube_product;
-  logic signed [         83:0] delay_product;
-  logic signed [         63:0] epoch_slope_product;
-  logic signed [         63:0] start_slope_product;
+  logic signed [        STEP_W-1:0] step_sel;
+  logic signed [        STEP_W-1:0] step_twice;
+  logic signed [              48:0] third_product;
+  logic signed [              33:0] cubic;
+  logic signed [              66:0] advance_product;
+  logic signed [              80:0] linear_product;
+  logic signed [              17:0] span_product;
+  logic signed [STEP_SQUARE_W+33:0] cube_product;
+  logic signed [              83:0] delay_product;
+  logic signed [              63:0] epoch_slope_product;
+  logic signed [              63:0] start_slope_product;
 
-  assign step_sel = $signed({1'b0, tok_q[ST_SEL].step});
+  assign step_sel   = $signed({1'b0, tok_q[ST_SEL].step});
   assign step_twice = $signed({1'b0, tok_q[ST_TWICE].step});
-  assign square_step = (tok_q[ST_CUBIC].step == '0) ? '0 : tok_q[ST_CUBIC].period_square;
 
   ctr_mult #(
       .A_W    (32),
@@ -128,8 +132,8 @@ module ctr_track_prop
       .LATENCY(L_SPAN)
   ) u_mult_span (
       .clk_i(clk_i),
-      .a_i  ($signed({2'b00, chan_cfg_i[tok_q[ST_SEL].channel].corr.offsets[6:1]})),
-      .b_i  ($signed({1'b0, chan_cfg_i[tok_q[ST_SEL].channel].corr.decim})),
+      .a_i  ($signed({2'b00, cfg_span.corr.offsets[6:1]})),
+      .b_i  ($signed({1'b0, cfg_span.corr.decim})),
       .p_o  (span_product)
   );
 
@@ -144,14 +148,25 @@ module ctr_track_prop
       .p_o  (advance_product)
   );
 
+  // Add the third of the jerk to the rate
+  ctr_track_add #(
+      .WIDTH(34)
+  ) u_add_cubic (
+      .clk_i  (clk_i),
+      .a_i    (34'(tok_q[LAUNCH_CUBIC].prop_rate)),
+      .b_i    (34'(third_product >>> 16)),
+      .carry_i(1'b0),
+      .sum_o  (cubic)
+  );
+
   ctr_mult #(
       .A_W    (34),
-      .B_W    (SQUARE_W),
+      .B_W    (STEP_SQUARE_W),
       .LATENCY(L_CUBE)
   ) u_mult_cube (
       .clk_i(clk_i),
-      .a_i  (tok_q[ST_CUBIC].cubic),
-      .b_i  (square_step),
+      .a_i  (cubic),
+      .b_i  ($signed(tok_q[LAUNCH_CUBE].step_square)),
       .p_o  (cube_product)
   );
 
@@ -358,6 +373,7 @@ module ctr_track_prop
       tok_d[ST_SEL].settle = (16'(cfg_sel.corr.decim) << 4) + (16'(cfg_sel.corr.decim) << 2);
       tok_d[ST_SEL].handoff_margin = 16'(UPDATE_EPOCH) + (16'(cfg_sel.corr.decim) << 4) +
           (16'(cfg_sel.corr.decim) << 2);
+      tok_d[ST_SEL].open_seq = t.open_seq + 32'd1;
       if (t.first) begin
         tok_d[ST_SEL].prop_toa = t.state.toa;
         tok_d[ST_SEL].prop_freq = t.state.freq;
@@ -365,6 +381,7 @@ module ctr_track_prop
         tok_d[ST_SEL].prop_jerk = t.lost ? '0 : t.state.jerk;
         tok_d[ST_SEL].lock_final = t.lock_new;
         tok_d[ST_SEL].handoff_count = t.state.seq;
+        tok_d[ST_SEL].open_seq = (t.op == OP_START) ? '0 : t.state.seq + 32'd1;
         case (t.op)
           OP_START: begin
             tok_d[ST_SEL].prop_toa = {cfg_sel.start, 6'd0};
@@ -403,8 +420,8 @@ module ctr_track_prop
       t = tok_q[ST_TWICE-1];
       tok_d[ST_TWICE].rate_twice = (34'(t.prop_rate) <<< 1) + 34'(t.prop_jerk);
       tok_d[ST_TWICE].rate_next = (t.step == '0) ? t.prop_rate : t.prop_rate + t.prop_jerk;
+      tok_d[ST_TWICE].step_square = (t.step == '0) ? '0 : STEP_SQUARE_W'(t.period_square);
     end
-    tok_d[ST_CUBIC].cubic = 34'(tok_q[ST_CUBIC-1].prop_rate) + 34'(third_product >>> 16);
 
     // Collect the time limits
     tok_d[ST_LIMITS].toa_step = toa_step;

@@ -42,7 +42,9 @@ module ctr_track_update
   localparam int unsigned ST_DIFF = LAUNCH_D + LA + 1;
   localparam int unsigned ST_SAT = ST_DIFF + 1;
   localparam int unsigned LAUNCH_A = ST_SAT;
+  localparam int unsigned ST_SHIFT = LAUNCH_A + 1;
   localparam int unsigned ST_GAIN = LAUNCH_A + L_GAIN + 1;
+  localparam int unsigned ST_RATEC = ST_GAIN + 1;
   localparam int unsigned ST_CORR = ST_GAIN + LA + 1;
   localparam int unsigned ST_SQUARE = LAUNCH_A + L_SQUARE + 1;
 
@@ -50,7 +52,7 @@ module ctr_track_update
   localparam int unsigned ST_DOPP = LAUNCH_A + L_DOP + 1;
   localparam int unsigned ST_DOPR = ST_DOPP + LA + 1;
   localparam int unsigned ST_DOP = ST_DOPR + 1;
-  localparam int unsigned ST_RATEP = ST_GAIN + L_RATE + 1;
+  localparam int unsigned ST_RATEP = ST_RATEC + L_RATE + 1;
   localparam int unsigned ST_RATE = ST_RATEP + LA + 1;
   localparam int unsigned ST_P1 = LAUNCH_A + LA + 1;
   localparam int unsigned ST_PF = LAUNCH_A + L_PF + 1;
@@ -85,11 +87,13 @@ module ctr_track_update
   endfunction
 
   // Configuration of the token's channel at the stages that read it
-  chan_cfg_t cfg_meas;
-  chan_cfg_t cfg_launch;
+  chan_cfg_t [2**$bits(channel_t)-1:0] cfg_pad;
+  chan_cfg_t                           cfg_meas;
+  chan_cfg_t                           cfg_launch;
 
-  assign cfg_meas   = chan_cfg_i[tok_q[ST_MEAS-1].channel];
-  assign cfg_launch = chan_cfg_i[tok_q[LAUNCH_A].channel];
+  assign cfg_pad    = $bits(cfg_pad)'(chan_cfg_i);
+  assign cfg_meas   = cfg_pad[tok_q[ST_MEAS-1].channel];
+  assign cfg_launch = cfg_pad[tok_q[LAUNCH_A].channel];
 
   // Time differences and update epoch
   toa_t                time_diff;
@@ -138,7 +142,9 @@ module ctr_track_update
   always_comb begin
     track_token_t t;
     t = tok_q[LAUNCH_A];
-    if (t.measured) begin
+    if (!t.first) begin
+      doppler_x = 33'(t.prop_freq >>> 16);
+    end else if (t.measured) begin
       doppler_x = t.freq_sum;
     end else if (t.running) begin
       doppler_x = 33'(t.state.freq >>> 16);
@@ -244,7 +250,7 @@ module ctr_track_update
       .LATENCY(L_RATE)
   ) u_mult_rate_record (
       .clk_i(clk_i),
-      .a_i  (tok_q[ST_GAIN].state.rate),
+      .a_i  (tok_q[ST_RATEC].record_rate),
       .b_i  (29'(C_RATE)),
       .p_o  (rate_record_product)
   );
@@ -442,14 +448,20 @@ module ctr_track_update
     end
 
     // Apply the gains
+    tok_d[ST_SHIFT].rate_shift = cfg_launch.gain_rate_shift;
+    tok_d[ST_GAIN].time_corr   = toa_t'(54'(time_product) >>> 16);
+    tok_d[ST_GAIN].freq_corr   = freq_t'(freq_product);
+    tok_d[ST_GAIN].rate_corr   = RATE_CORR_W'(rate_product) <<< tok_q[ST_GAIN-1].rate_shift;
+
+    // Correct the rate and jerk, and pick the rate of the record
     begin
       track_token_t t;
-      t = tok_q[ST_GAIN-1];
-      tok_d[ST_GAIN].time_corr = toa_t'(54'(time_product) >>> 16);
-      tok_d[ST_GAIN].freq_corr = freq_t'(freq_product);
+      t = tok_q[ST_RATEC-1];
+      tok_d[ST_RATEC].record_rate = t.first ? t.state.rate : t.prop_rate;
       if (t.op == OP_RESULT && t.first && t.running && t.measured) begin
-        tok_d[ST_GAIN].state.rate = t.state.rate + 32'(rate_product >>> 2);
-        tok_d[ST_GAIN].state.jerk = t.state.jerk + 32'(rate_product >>> 5);
+        tok_d[ST_RATEC].state.rate  = t.state.rate + 32'(t.rate_corr >>> 2);
+        tok_d[ST_RATEC].state.jerk  = t.state.jerk + 32'(t.rate_corr >>> 5);
+        tok_d[ST_RATEC].record_rate = t.state.rate + 32'(t.rate_corr >>> 2);
       end
     end
 
