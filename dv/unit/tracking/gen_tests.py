@@ -58,7 +58,7 @@ class Scenario:
     def emit(self, outputs):
         for stream, key, values in outputs:
             if stream == "rec":
-                key = values.get("client", 0)
+                key = 32 * values.get("client", 0) + values["channel"]
                 self.records.append(values)
             elif stream == "ack":
                 self.acks.append(values)
@@ -77,11 +77,12 @@ class Scenario:
     def write_cfg(self, c, cfg, wait=400):
         ch = self.bank.ch[c]
         self.stim.append("cfg {:x} {:x} {:x} {:x} {:x} {:x} {:x} {:x} {:x} {:x} {:x} {:x} {:x} {:x} "
-                         "{:x} {:x} {:x}".format(
+                         "{:x} {:x} {:x} {:x}".format(
                              c, cfg.enable, cfg.warm, cfg.preamble, cfg.preamble_len, cfg.decim,
                              cfg.offsets, cfg.period, cfg.start, tm.mask(cfg.centre_freq, 32),
                              tm.mask(cfg.centre_rate, 32), cfg.lock_threshold, cfg.miss_limit,
-                             cfg.gain_time, cfg.gain_freq, cfg.gain_rate, cfg.owner))
+                             cfg.gain_time, cfg.gain_freq, cfg.gain_rate, cfg.owner,
+                             cfg.gain_rate_shift))
         old = self.active[c]
         if ch.outstanding:
             self.shadow[c] = cfg
@@ -157,7 +158,7 @@ class Scenario:
         out, _ = self.bank.result(res, self.active[c], cfg_pending)
         for item in out:
             if item[0] == "rec":
-                item[2]["client"] = window["client"]
+                item[2].setdefault("client", window["client"])
         self.emit(out)
         if not self.bank.ch[c].running:
             self.window[c] = None
@@ -246,7 +247,12 @@ def test_skip(seed, carrier_phase):
     for _ in range(8):
         sc.result(4)
         seqs.append(sc.window[4]["seq"])
-    assert seqs == list(range(1, 9)), seqs
+
+    # Every second window cannot settle and yields a miss record of its own
+    assert seqs == list(range(2, 18, 2)), seqs
+    mine = [r for r in sc.records if r["channel"] == 4]
+    assert [r["seq"] for r in mine] == list(range(len(mine))), [r["seq"] for r in mine]
+    assert all(r["miss_reason"] == tm.MISS_NOT_SETTLED for r in mine if r["seq"] % 2)
 
     # A carrier far below the band saturates the carrier constant
     sc.carrier(1_000_000)
@@ -440,6 +446,111 @@ def test_reset(seed, carrier_phase):
 
 
 
+class StepTruth(Truth):
+    """A Doppler that jumps by a fixed step at one sample time."""
+
+    def __init__(self, t0, period, doppler_hz, step_time, step_hz):
+        self.step_time = step_time
+        self.step_hz = step_hz
+        super().__init__(t0, period, doppler_hz, 0.0)
+
+    def doppler_at(self, t):
+        return self.doppler_hz + (self.step_hz if t >= self.step_time else 0.0)
+
+
+def lead(cfg):
+    """Samples from the enable to the earliest first window that can settle."""
+    return (20 + (cfg.offsets >> 1)) * cfg.decim + tm.LEAD
+
+
+def channel_records(sc, c):
+    return [r for r in sc.records if r["channel"] == c]
+
+
+def test_first_window(seed, carrier_phase):
+    """START one sample below the lead, exactly at it, and far behind the enable."""
+    sc = start_scenario("first_window", seed, carrier_phase)
+    period = 50_000
+    now = 200_000
+    sc.set_now(now)
+    probe = tracking_cfg(period, 0, 0.0, 0.0)
+    below = tm.mask(now + lead(probe) - 1, 48)
+    exact = tm.mask(now + lead(probe), 48)
+    cases = [(0, below, 1), (1, exact, 1), (2, below, 0), (3, exact, 0)]
+    for c, start, warm in cases:
+        sc.truth[c] = Truth(start, period, 2_000.0 * c, 0.0)
+        sc.write_cfg(c, tracking_cfg(period, start, 2_000.0 * c, 0.0, warm=warm, owner=c),
+                     wait=0)
+    sc.wait(400)
+
+    # A window below the lead is not opened but still gives record 0
+    for c, start, warm in cases:
+        first = channel_records(sc, c)
+        opened = sc.window[c]["seq"]
+        if start == below:
+            assert opened == 1 and len(first) == 1, (c, opened, first)
+            reason = tm.MISS_NOT_SETTLED if warm else tm.MISS_ACQUIRING
+            assert first[0]["seq"] == 0 and first[0]["miss_reason"] == reason
+            assert first[0]["toa"] == start << 6
+        else:
+            assert opened == 0 and not first, (c, opened, first)
+
+    # Later windows go on with contiguous sequence numbers
+    for _ in range(4):
+        for c, _, warm in cases:
+            sc.result(c, status=tm.CORR_OK if warm else tm.CORR_EMPTY, wait=0)
+        sc.wait(300)
+    for c, _, _ in cases:
+        seqs = [r["seq"] for r in channel_records(sc, c)]
+        assert seqs == list(range(len(seqs))), (c, seqs)
+
+    # A start far behind the enable yields MAX_PASSES records before its window
+    sc.set_now(tm.mask(now + 300 * period, 48))
+    sc.truth[5] = Truth(now, period, -1_500.0, 0.0)
+    sc.write_cfg(5, tracking_cfg(period, now, -1_500.0, 0.0, owner=2), wait=25_000)
+    first = channel_records(sc, 5)
+    assert len(first) == tm.MAX_PASSES and sc.window[5]["seq"] == tm.MAX_PASSES
+    assert [r["seq"] for r in first] == list(range(tm.MAX_PASSES))
+    sc.result(5, status=tm.CORR_UNSETTLED)
+    sc.result(5)
+    seqs = [r["seq"] for r in channel_records(sc, 5)]
+    assert seqs == list(range(len(seqs))), seqs
+    return sc
+
+
+def test_rate_shift(seed, carrier_phase):
+    """A frequency step at the shortest period, removed with the rate gain shift."""
+    sc = start_scenario("rate_shift", seed, carrier_phase)
+    period = 32_768
+    doppler = 12_000.0
+    step_hz = 60.0
+    step_count = 12
+    truth = StepTruth(50_000, period, doppler, 50_000 + (step_count - 0.5) * period, step_hz)
+    sc.truth[6] = truth
+    sc.write_cfg(6, tracking_cfg(period, 50_000, doppler, 0.0, owner=1, gain_freq=65_535,
+                                 gain_rate=0x8000, gain_rate_shift=4))
+    residuals = []
+    for _ in range(step_count + 12):
+        res = sc.result(6, wait=200)
+        residuals.append(tm.wrap(res["resid"], 32))
+    assert all(r["flags"] & tm.FLAG_MEASURED for r in channel_records(sc, 6))
+
+    # The first window after the step sees it in full, and from the fourth on
+    # every residual stays below a sixteenth of it
+    size = freq_word(step_hz)
+    after = residuals[step_count:]
+    assert abs(after[0] - size) < size // 16, after
+    assert all(abs(r) < size // 16 for r in after[3:]), after
+    print("tracking model: rate_shift residuals after the step {}".format(after[:8]))
+
+    # Saturated gains at the largest shift wrap the rate and jerk
+    sc.write_cfg(6, tracking_cfg(period, 50_000, doppler, 0.0, owner=1, gain_freq=65_535,
+                                 gain_rate=0xffff, gain_rate_shift=7))
+    for _ in range(3):
+        sc.result(6, wait=200)
+    return sc
+
+
 def random_cfg(rng, c, start):
     """Channel settings with a period that sometimes forces skipped periods."""
     decim = rng.choice([64, 64, 80, 128, 256])
@@ -515,6 +626,8 @@ TESTS = {
     "back_to_back": test_back_to_back,
     "reset": test_reset,
     "random": test_random,
+    "first_window": test_first_window,
+    "rate_shift": test_rate_shift,
 }
 
 

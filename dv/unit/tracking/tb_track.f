@@ -2,7 +2,7 @@
 rtl/ctr_pkg.sv
 rtl/ctr_track_pkg.sv
 rtl/ctr_mult.sv
-rtl/ctr_div.sv
+rtl/ctr_track_div.sv
 rtl/ctr_ram_1r1w.sv
 rtl/ctr_fifo.sv
 rtl/ctr_track_add.sv

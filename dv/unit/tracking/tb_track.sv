@@ -9,7 +9,7 @@ module tb_track;
   parameter bit CARRIER_PHASE_EN = 1'b1;
 
   localparam int unsigned TIMEOUT_CYCLES = 5_000_000;
-  localparam int unsigned RECORD_LATENCY = 23;
+  localparam int unsigned RECORD_LATENCY = 24;
 
   logic                            clk_i;
   logic                            rst_ni;
@@ -177,7 +177,7 @@ module tb_track;
   always @(posedge clk_i) begin
     if (rst_ni) begin
       if (record_valid) begin
-        check("rec", int'(record_client), $sformatf("%h", record));
+        check("rec", 32 * int'(record_client) + int'(record.channel), $sformatf("%h", record));
       end
       if (open_valid && open_ready) begin
         check("open", int'(open.channel), $sformatf("%h", open));
@@ -249,11 +249,11 @@ module tb_track;
     chan_cfg_t cfg;
     logic [63:0] preamble;
     int unsigned enable, warm, preamble_len, decim, offsets, period, centre_freq, centre_rate;
-    int unsigned lock_threshold, miss_limit, gain_time, gain_freq, gain_rate, owner;
+    int unsigned lock_threshold, miss_limit, gain_time, gain_freq, gain_rate, owner, rate_shift;
     logic [47:0] start;
     void'($sscanf(
         line,
-        "cfg %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+        "cfg %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
         c,
         enable,
         warm,
@@ -270,7 +270,8 @@ module tb_track;
         gain_time,
         gain_freq,
         gain_rate,
-        owner
+        owner,
+        rate_shift
     ));
     cfg = '0;
     cfg.enable = enable[0];
@@ -288,6 +289,7 @@ module tb_track;
     cfg.gain_time = 16'(gain_time);
     cfg.gain_freq = 16'(gain_freq);
     cfg.gain_rate = 16'(gain_rate);
+    cfg.gain_rate_shift = 3'(rate_shift);
 
     // Write after the epoch of a result taken just before, as the model orders them,
     // or in the first cycle after a reset

@@ -47,7 +47,7 @@ class Config:
 
     FIELDS = ("enable", "warm", "preamble", "preamble_len", "decim", "offsets", "period",
               "start", "centre_freq", "centre_rate", "lock_threshold", "miss_limit",
-              "gain_time", "gain_freq", "gain_rate", "owner")
+              "gain_time", "gain_freq", "gain_rate", "gain_rate_shift", "owner")
 
     def __init__(self, **kwargs):
         self.enable = 0
@@ -65,6 +65,7 @@ class Config:
         self.gain_time = 0
         self.gain_freq = 0
         self.gain_rate = 0
+        self.gain_rate_shift = 0
         self.owner = 0
         for key, value in kwargs.items():
             assert key in self.FIELDS, key
@@ -111,6 +112,22 @@ def propagate(toa, freq, rate, jerk, step, period, k):
     return toa_next, freq_next, rate_next, jerk
 
 
+def doppler_mhz(x):
+    return mask(sat32((x * C_DOPPLER + (1 << 23)) >> 24), 32)
+
+
+def rate_mhz_s(rate):
+    return mask((rate * C_RATE + (1 << 31)) >> 32, 32)
+
+
+def unsettled_record(c, cfg, toa, freq, rate, seq, lock, misses):
+    """Miss record of a window that would start before its slot settles."""
+    return dict(reserved=0, misses=misses, flags=0, seq=seq, cn0=0, carrier_phase=0,
+                doppler_rate=rate_mhz_s(rate), doppler=doppler_mhz(freq >> 16),
+                miss_reason=MISS_ACQUIRING if lock == ACQUIRING else MISS_NOT_SETTLED,
+                lock_state=lock, channel=c, toa=toa, client=cfg.owner)
+
+
 def place(toa, decim, offsets):
     span = (offsets >> 1) * decim
     start = mask((mask(toa + 32, 54) >> 6) - span, 48)
@@ -133,7 +150,7 @@ class Bank:
 
     # Next window of a running channel, from a propagation input
     def _next_window(self, c, cfg, toa, freq, rate, jerk, step, epoch, lock_final,
-                     generation, seq, pending_after):
+                     generation, seq, pending_after, misses):
         out = []
         passes = 0
         while True:
@@ -142,6 +159,8 @@ class Bank:
             reached = time_reached(start, mask(epoch + settle(cfg.decim), 48))
             if reached or passes == MAX_PASSES:
                 break
+            out.append(("rec", 0, unsettled_record(c, cfg, t2, f2, w2, seq, lock_final, misses)))
+            seq = mask(seq + 1, 32)
             toa, freq, rate, jerk = t2, f2, w2, j2
             step = cfg.period
             passes += 1
@@ -162,6 +181,7 @@ class Bank:
                                         centre_rate=mask(w2, 32))))
         ch = self.ch[c]
         ch.toa, ch.freq, ch.rate, ch.jerk = t2, f2, w2, j2
+        ch.seq = seq
         return out, window
 
     def start(self, c, cfg, now):
@@ -172,11 +192,10 @@ class Bank:
         lock = PULL_IN if cfg.warm else ACQUIRING
         out, window = self._next_window(
             c, cfg, cfg.start << 6, wrap(cfg.centre_freq << 16, 48), cfg.centre_rate, 0, 0,
-            mask(now + LEAD, 48), lock, ch.generation, 0, False)
+            mask(now + LEAD, 48), lock, ch.generation, 0, False, 0)
         ch.running = True
         ch.lock = lock
         ch.pending = False
-        ch.seq = 0
         ch.misses = 0
         ch.hits = 0
         ch.win_handoff = 0
@@ -219,7 +238,7 @@ class Bank:
             x = freq_before >> 16
         else:
             x = res["nco_freq"]
-        doppler = sat32((x * C_DOPPLER + (1 << 23)) >> 24)
+        doppler = doppler_mhz(x)
         phase = 0
         if self.carrier_phase and measured:
             dt = sat32(wrap(res["toa"] - (res["nco_sample_time"] << 6), 54))
@@ -229,7 +248,7 @@ class Bank:
         flags = (FLAG_MEASURED if measured else 0) | (FLAG_EDGE if res["status"] == CORR_EDGE else 0)
         flags |= FLAG_PHASE_VALID if (self.carrier_phase and measured) else 0
         record = dict(reserved=0, misses=0, flags=flags, seq=res["window"]["seq"],
-                      cn0=res["cn0"], carrier_phase=phase, doppler_rate=0, doppler=mask(doppler, 32),
+                      cn0=res["cn0"], carrier_phase=phase, doppler_rate=0, doppler=doppler,
                       miss_reason=reason, lock_state=ACQUIRING, channel=c,
                       toa=res["toa"] if (measured or not running) else toa_before)
 
@@ -268,12 +287,13 @@ class Bank:
             ef = res["resid"]
             ch.toa = mask(ch.toa + ((et * cfg.gain_time) >> 16), 54)
             ch.freq = wrap(ch.freq + ef * cfg.gain_freq, 48)
-            ch.rate = wrap(ch.rate + ((ef * cfg.gain_rate) >> 2), 32)
-            ch.jerk = wrap(ch.jerk + ((ef * cfg.gain_rate) >> 5), 32)
+            rate_corr = ef * cfg.gain_rate << cfg.gain_rate_shift
+            ch.rate = wrap(ch.rate + (rate_corr >> 2), 32)
+            ch.jerk = wrap(ch.jerk + (rate_corr >> 5), 32)
 
         record["lock_state"] = lock_new
         record["misses"] = misses_new
-        record["doppler_rate"] = mask((ch.rate * C_RATE + (1 << 31)) >> 32, 32)
+        record["doppler_rate"] = rate_mhz_s(ch.rate)
         record["flags"] |= (FLAG_HANDOFF if ch.win_handoff else 0) | (FLAG_RETUNED if ch.win_retuned else 0)
         out.append(("rec", 0, record))
         if lost:
@@ -289,11 +309,11 @@ class Bank:
             lock_final = PULL_IN
         pending_after = ch.pending and not (take_handoff or restart)
         seq_next = mask(ch.seq + 1, 32)
+        misses_after = 0 if lost else misses_new
         more, window = self._next_window(c, cfg, toa, freq, rate, jerk, step,
                                          mask(res["close_time"] + EPOCH, 48), lock_final,
-                                         generation_new, seq_next, pending_after)
+                                         generation_new, seq_next, pending_after, misses_after)
         out += more
-        ch.seq = seq_next
         ch.misses = 0 if lost else misses_new
         ch.hits = 0 if (lost or take_handoff) else hits_new
         ch.win_handoff = int(take_handoff)
