@@ -52,8 +52,8 @@ module ctr_track
 
   localparam int unsigned STATE_W = $bits(track_state_t);
   localparam int unsigned DESC_W = $bits(window_desc_t);
-  localparam int unsigned CHAN_ADDR_W = $clog2(NUM_CHANNELS);
   localparam int unsigned CHAN_SPAN = 2 ** $bits(channel_t);
+  localparam int unsigned CHAN_ADDR_W = $bits(channel_t);
 
   // Channel flags
   logic        [NUM_CHANNELS-1:0] running_q;
@@ -294,6 +294,8 @@ module ctr_track
   end
 
   // Channel state RAM, read from the skid register
+  // The RAM has a word for every channel number, so that no read can pass its end.
+  // The 32-word macros that hold it have these words anyway.
   logic                           state_we;
   logic         [CHAN_ADDR_W-1:0] state_waddr;
   track_state_t                   state_wdata;
@@ -302,7 +304,7 @@ module ctr_track
 
   ctr_ram_1r1w #(
       .WIDTH(STATE_W),
-      .DEPTH(NUM_CHANNELS)
+      .DEPTH(CHAN_SPAN)
   ) u_state_ram (
       .clk_i  (clk_i),
       .we_i   (state_we),
