@@ -238,10 +238,10 @@ the jerk term always takes 1/8 of the rate correction.
 Choosing the gains
 ~~~~~~~~~~~~~~~~~~
 
-The loop removes a frequency error fastest with *g*\ :sub:`f` = 65,535 and
-*g*\ :sub:`r` 2\ :sup:`k` = 2\ :sup:`34` / *P*. A 16-bit rate gain reaches
-this only for periods of 262,144 samples and more, so you set *k* for shorter
-periods. At ``PERIOD_MIN`` (32,768 samples) the setting is ``gain_rate`` =
+A setting that removes a frequency step within three periods is
+*g*\ :sub:`f` = 65,535 and *g*\ :sub:`r` 2\ :sup:`k` = 2\ :sup:`34` / *P*.
+A 16-bit rate gain reaches this only for periods of 262,144 samples and more,
+so you set *k* for shorter periods. At ``PERIOD_MIN`` (32,768 samples) the setting is ``gain_rate`` =
 0x8000 and *k* = 4.
 
 With these gains a frequency step of size *D* that the first measured window
@@ -328,7 +328,8 @@ settle, the next window is opened where it is.
 The window descriptor has ``slot`` = ``channel`` = ``buffer`` = *c*,
 ``client`` = ``chan_owner_i[c]``, ``generation`` = the new generation,
 ``seq`` = the window's sequence number (``seq`` + 1 after a result, 0 after
-a start, plus one for each window before it that could not settle), ``kind`` = ``WIN_EMPTY`` when the new lock state is
+a start, plus one for each window before it that could not settle),
+``kind`` = ``WIN_EMPTY`` when the new lock state is
 ``LOCK_ACQUIRING`` and ``WIN_TRACK`` otherwise, ``burst`` = 0, ``start``,
 ``length`` = ``offsets`` + 255 and ``cfg`` = ``chan_cfg.corr``. The NCO update
 has ``slot`` = *c*, ``epoch`` = *E*, ``freq`` = low 32 bits of fE >> 16,
@@ -398,7 +399,7 @@ Windows that cannot settle
 
 A window that cannot settle (see "Next window") has no correlator result, so
 the bank writes its record itself, with ``record_client_o`` =
-``chan_owner_i[c]``. *T'*, *F'* and *W'* are the window's predicted state, and
+``chan_owner_i[c]`` sampled in the cycle before ``record_valid_o``. *T'*, *F'* and *W'* are the window's predicted state, and
 the lock state is the one that the opened window will have (after the lock
 and miss step, ``LOCK_PULL_IN`` after a hand-off is taken, and the start lock
 state after a start).
@@ -548,7 +549,7 @@ fixed:
      - 1
    * - Record and loss-of-lock pulse
      - 24
-   * - Record of the *p*-th window of the input that cannot settle
+   * - Record of the *p*-th window after the input that cannot settle
      - 24 + 67 *p*
    * - Window (queued), NCO update, acquisition window, ack, abort
      - 68, plus 67 for each further propagation
@@ -557,8 +558,8 @@ The records of one channel leave in window order, with contiguous
 sequence numbers from 0 at the enable. Records of different channels can
 interleave in another order than their inputs. The other outputs of
 different channels can leave in another order than their inputs, because a
-hand-off search or a window that cannot settle takes extra passes, so an ack must be
-matched to its hand-off by channel. The records, NCO updates, aborts,
+hand-off search or a window that cannot settle takes extra passes, so an ack
+must be matched to its hand-off by channel. The records, NCO updates, aborts,
 acquisition windows, acks and loss-of-lock pulses are always accepted. Window descriptors pass a 24-entry queue, which
 cannot overflow because a channel queues its next window only after its
 previous one was taken. The queue delivers in order, so a descriptor that the
