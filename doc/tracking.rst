@@ -399,10 +399,11 @@ Windows that cannot settle
 
 A window that cannot settle (see "Next window") has no correlator result, so
 the bank writes its record itself, with ``record_client_o`` =
-``chan_owner_i[c]`` sampled in the cycle before ``record_valid_o``. *T'*, *F'* and *W'* are the window's predicted state, and
-the lock state is the one that the opened window will have (after the lock
-and miss step, ``LOCK_PULL_IN`` after a hand-off is taken, and the start lock
-state after a start).
+``chan_owner_i[c]`` sampled in the cycle before ``record_valid_o``. *T'*,
+*F'* and *W'* are the window's predicted state, and the lock state is the one
+that the opened window will have (after the lock and miss step,
+``LOCK_PULL_IN`` after a hand-off is taken, and the start lock state after a
+start).
 
 .. list-table::
    :header-rows: 1
