@@ -322,7 +322,9 @@ before the slot has settled after the update, so it cannot be captured. It is
 not opened, but it still counts as a window of the channel: it takes the next
 sequence number and yields a miss record (see "Windows that cannot settle").
 The state is then propagated by one more period (*s* = *P*) and the test is
-repeated for the following window. After ``MAX_PASSES`` windows that cannot
+repeated for the following window. If a hand-off is still pending and
+``seq_h`` equals the sequence number of that following window, the hand-off
+is taken there instead, as above. After ``MAX_PASSES`` windows that cannot
 settle, the next window is opened where it is.
 
 The window descriptor has ``slot`` = ``channel`` = ``buffer`` = *c*,

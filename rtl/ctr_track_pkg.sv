@@ -146,6 +146,8 @@ package ctr_track_pkg;
     logic signed [31:0] prop_jerk;
     logic [31:0]        step;
     seq_t               open_seq;
+    seq_t               handoff_next;
+    logic               handoff_due;
     lock_state_e        lock_final;
     logic [15:0]        settle;
     logic [15:0]        handoff_margin;

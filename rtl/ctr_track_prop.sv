@@ -38,6 +38,7 @@ module ctr_track_prop
   // delivers its output to stage s + latency + 1
   localparam int unsigned ST_SEL = 1;
   localparam int unsigned ST_TWICE = ST_SEL + 1;
+  localparam int unsigned ST_DUE = ST_TWICE + 1;
   localparam int unsigned ST_LIMITS = ST_SEL + LA + 1;
   localparam int unsigned ST_SPAN = ST_SEL + L_SPAN + 1;
   localparam int unsigned ST_OFFSET = ST_SPAN + 1;
@@ -411,6 +412,14 @@ module ctr_track_prop
             end
           end
         endcase
+      end else if (t.handoff_due) begin
+        tok_d[ST_SEL].prop_toa = t.state.handoff_toa;
+        tok_d[ST_SEL].prop_freq = t.state.handoff_freq;
+        tok_d[ST_SEL].prop_rate = t.state.handoff_rate;
+        tok_d[ST_SEL].prop_jerk = '0;
+        tok_d[ST_SEL].lock_final = LOCK_PULL_IN;
+        tok_d[ST_SEL].take_handoff = 1'b1;
+        tok_d[ST_SEL].step = '0;
       end
     end
 
@@ -421,6 +430,15 @@ module ctr_track_prop
       tok_d[ST_TWICE].rate_twice = (34'(t.prop_rate) <<< 1) + 34'(t.prop_jerk);
       tok_d[ST_TWICE].rate_next = (t.step == '0) ? t.prop_rate : t.prop_rate + t.prop_jerk;
       tok_d[ST_TWICE].step_square = (t.step == '0) ? '0 : STEP_SQUARE_W'(t.period_square);
+      tok_d[ST_TWICE].handoff_next = t.open_seq + 32'd1;
+    end
+
+    // Find a pending hand-off that is due at the next window
+    begin
+      track_token_t t;
+      t = tok_q[ST_DUE-1];
+      tok_d[ST_DUE].handoff_due = t.op == OP_RESULT && t.running && t.pending &&
+          !t.take_handoff && !t.restart && t.state.handoff_seq == t.handoff_next;
     end
 
     // Collect the time limits
