@@ -254,6 +254,29 @@ def test_skip(seed, carrier_phase):
     assert [r["seq"] for r in mine] == list(range(len(mine))), [r["seq"] for r in mine]
     assert all(r["miss_reason"] == tm.MISS_NOT_SETTLED for r in mine if r["seq"] % 2)
 
+    # A hand-off due at the window after an unsettled one is taken there
+    truth = Truth(31_000, period, 7_000.0, 0.0)
+    sc.truth[14] = truth
+    sc.write_cfg(14, tracking_cfg(period, 31_000, 7_000.0, 0.0, warm=0, owner=2,
+                                  gain_rate=2000))
+    for _ in range(3):
+        sc.result(14, status=tm.CORR_EMPTY)
+    outstanding = sc.window[14]
+    burst = truth.burst_near(outstanding["start"] - period + 8 * 64)
+    handoff_time = tm.mask(outstanding["start"] + period - tm.EPOCH - tm.settle(64) + 1, 48)
+    sc.handoff(14, sc.bank.ch[14].generation, handoff_time, int(round(burst * 64)),
+               freq_word(7_000.0), 0)
+    target = sc.acks[-1]["seq"]
+    assert sc.acks[-1]["accepted"] == 1 and target == outstanding["seq"] + 2, sc.acks[-1]
+    sc.result(14, status=tm.CORR_EMPTY)
+    assert sc.window[14]["seq"] == target and sc.window[14]["kind"] == tm.WIN_TRACK
+    assert not sc.bank.ch[14].pending
+    for _ in range(3):
+        sc.result(14)
+    mine = channel_records(sc, 14)
+    assert [r["seq"] for r in mine] == list(range(len(mine)))
+    assert any(r["flags"] & tm.FLAG_HANDOFF for r in mine)
+
     # A carrier far below the band saturates the carrier constant
     sc.carrier(1_000_000)
     for _ in range(2):

@@ -153,7 +153,13 @@ class Bank:
                      generation, seq, pending_after, misses):
         out = []
         passes = 0
+        took = False
+        ch = self.ch[c]
         while True:
+            # A pending hand-off is taken at its window, also after unsettled windows
+            if passes > 0 and pending_after and ch.h_seq == seq:
+                toa, freq, rate, jerk, step = ch.h_toa, ch.h_freq, ch.h_rate, 0, 0
+                lock_final, pending_after, took = PULL_IN, False, True
             t2, f2, w2, j2 = propagate(toa, freq, rate, jerk, step, cfg.period, self.k)
             start, tn = place(t2, cfg.decim, cfg.offsets)
             reached = time_reached(start, mask(epoch + settle(cfg.decim), 48))
@@ -179,9 +185,9 @@ class Bank:
         if kind == WIN_EMPTY and not pending_after:
             out.append(("acqw", c, dict(window=window, centre_freq=mask(f_start >> 16, 32),
                                         centre_rate=mask(w2, 32))))
-        ch = self.ch[c]
         ch.toa, ch.freq, ch.rate, ch.jerk = t2, f2, w2, j2
         ch.seq = seq
+        self.late_handoff = took
         return out, window
 
     def start(self, c, cfg, now):
@@ -314,6 +320,8 @@ class Bank:
                                          mask(res["close_time"] + EPOCH, 48), lock_final,
                                          generation_new, seq_next, pending_after, misses_after)
         out += more
+        if self.late_handoff:
+            take_handoff, lock_final, pending_after = True, PULL_IN, False
         ch.misses = 0 if lost else misses_new
         ch.hits = 0 if (lost or take_handoff) else hits_new
         ch.win_handoff = int(take_handoff)
