@@ -105,13 +105,17 @@ mutants:
 	  --random-state "$(SIM_RANDOM_STATE)" --jobs $(JOBS) dv/mutants/mutants.tsv
 
 # Line and branch coverage of the unit and top-level simulations, with the cover points
-COVERAGE_LISTS ?= $(TEST_LISTS)
+# The model cases run six to ten times slower with coverage than in the
+# simulator, so CI takes the directed top-level tests and two model cases.
+# COVERAGE_TOP=. runs every top-level test.
+COVERAGE_TOP ?= ^(regs_reset|regs_access|regs_limits|first_cycle|pps_latch|irq_set_clear|irq_threshold|sample_count_carry|quota_in_use|case_track_warm|case_cold_acquisition)\.
+COVERAGE_LISTS ?= dv/tests/unit.txt dv/tests/tests.txt:$(COVERAGE_TOP)
 COVERAGE_BUILD_JOBS ?= 2
 coverage:
-	@echo "coverage: Verilator on $(COVERAGE_LISTS), floor 90% of lines and branches"
+	@echo 'coverage: Verilator on $(COVERAGE_LISTS), floor 90% of lines and branches'
 	$(PYTHON) dv/coverage/run_coverage.py --verilator $(VERILATOR) --out $(BUILD)/coverage \
 	  --jobs $(JOBS) --build-jobs $(COVERAGE_BUILD_JOBS) --only "$(ONLY)" \
-	  --extra-list dv/formal/ctr_props.f $(COVERAGE_LISTS)
+	  --extra-list dv/formal/ctr_props.f $(foreach list,$(COVERAGE_LISTS),'$(list)')
 
 # Proofs of the ring, reservation and buffer pool properties
 formal:

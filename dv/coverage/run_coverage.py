@@ -390,9 +390,16 @@ def main():
                         help="report from the coverage data of an earlier run")
     args = parser.parse_args()
 
+    # Take a list whole, or as PATH:PATTERN only its tests whose names match
     tests = []
-    for path in args.lists:
-        tests += read_list(path)
+    for spec in args.lists:
+        path, _, pattern = spec.partition(":")
+        listed = read_list(path)
+        if pattern:
+            listed = [t for t in listed if re.search(pattern, t["name"])]
+            if not listed:
+                sys.exit(f"no test of {path} matches {pattern}")
+        tests += listed
     if args.only:
         tests = [t for t in tests if re.search(args.only, t["name"])]
     if not tests:
