@@ -4,6 +4,8 @@ from dataclasses import dataclass, field, fields, replace
 
 from .constants import NUM_CHANNELS, NUM_CLIENTS
 
+MIN_OFFSETS = 10
+PERIOD_MIN = 32_768
 ID_VALUE = 0x43544E31
 PROT_PRIVILEGED = 1
 PROT_USER = 0
@@ -137,6 +139,7 @@ class ChannelConfig:
     gain_time: int = 0x4000
     gain_freq: int = 0x4000
     gain_rate: int = 0x1000
+    gain_rate_shift: int = 0
 
     def register_values(self):
         """Register writes that program this configuration, in address order."""
@@ -155,7 +158,7 @@ class ChannelConfig:
             (CH_LOCK, self.lock_threshold & 0xFFFF | self.miss_limit << 16),
             (CH_GAIN_TIME, self.gain_time & 0xFFFF),
             (CH_GAIN_FREQ, self.gain_freq & 0xFFFF),
-            (CH_GAIN_RATE, self.gain_rate & 0xFFFF),
+            (CH_GAIN_RATE, self.gain_rate & 0xFFFF | (self.gain_rate_shift & 7) << 16),
         ]
 
     def with_register(self, offset, value, combine=True):
@@ -169,9 +172,11 @@ class ChannelConfig:
             new.preamble_len = value & 0x7F
             new.decim = (value >> 8) & 0x1FF
             new.offsets = (value >> 24) & 0x7F
-            if not (32 <= new.preamble_len <= 64 and 64 <= new.decim <= 256 and 3 <= new.offsets <= 64):
+            if not (32 <= new.preamble_len <= 64 and 64 <= new.decim <= 256 and MIN_OFFSETS <= new.offsets <= 64):
                 return None
         elif offset == CH_PERIOD:
+            if value < PERIOD_MIN:
+                return None
             new.period = value
         elif offset == CH_START_LO:
             new.start = (self.start & ~0xFFFFFFFF) | value
@@ -203,6 +208,7 @@ class ChannelConfig:
             new.gain_freq = value & 0xFFFF
         elif offset == CH_GAIN_RATE:
             new.gain_rate = value & 0xFFFF
+            new.gain_rate_shift = (value >> 16) & 7
         else:
             raise ValueError(f"offset {offset:#x} is not a configuration register")
         return new

@@ -31,8 +31,13 @@ def test_channel_window_fence_and_ranges():
     print("registers: channel windows of other clients and out-of-range values are refused")
     chip = model()
     assert chip.apb_write(0, regs.owner(5), 2, 1) is True
-    assert chip.apb_write(0, regs.channel_reg(1, 5, regs.CH_PERIOD), 30000, 0) is False
-    assert chip.apb_write(0, regs.channel_reg(2, 5, regs.CH_PERIOD), 30000, 0) is True
+    assert chip.apb_write(0, regs.channel_reg(1, 5, regs.CH_PERIOD), 40000, 0) is False
+    assert chip.apb_write(0, regs.channel_reg(2, 5, regs.CH_PERIOD), 40000, 0) is True
+    assert chip.apb_write(0, regs.channel_reg(2, 5, regs.CH_PERIOD), 32767, 0) is False
+    assert chip.apb_write(0, regs.channel_reg(2, 5, regs.CH_PERIOD), 32768, 0) is True
+    assert chip.apb_write(0, regs.channel_reg(2, 5, regs.CH_FORMAT), 0x09004020, 0) is False
+    assert chip.apb_write(0, regs.channel_reg(2, 5, regs.CH_FORMAT), 0x0A004020, 0) is True
+    assert chip.shadow[5].period == 32768 and chip.shadow[5].offsets == 10
     assert chip.apb_write(0, regs.channel_reg(2, 5, regs.CH_FORMAT), 0x40004010, 0) is False
     assert chip.apb_write(0, regs.channel_reg(2, 5, regs.CH_FORMAT), 0x02004020, 0) is False
     assert chip.apb_write(0, regs.channel_reg(2, 5, regs.CH_LOCK), 0x1E00, 0) is False
@@ -50,3 +55,12 @@ def test_reduced_build_refuses_multi_burst_jobs():
     assert chip.apb_write(0, regs.channel_reg(0, 0, regs.CH_ACQ), 0x03210101, 0) is True
     assert chip.apb_write(0, regs.buf_quota(0), 2, 1) is True
     assert chip.apb_read(0, regs.FEATURES, 1)[0] & 3 == 0
+
+
+def test_rate_gain_shift_field():
+    print("registers: GAIN_RATE[18:16] holds the rate gain shift")
+    chip = model()
+    assert chip.apb_write(0, regs.channel_reg(0, 3, regs.CH_GAIN_RATE), 0x0007_1234, 0) is True
+    assert (chip.shadow[3].gain_rate, chip.shadow[3].gain_rate_shift) == (0x1234, 7)
+    cfg = regs.ChannelConfig(gain_rate=0x800, gain_rate_shift=5)
+    assert dict(cfg.register_values())[regs.CH_GAIN_RATE] == 0x0005_0800
