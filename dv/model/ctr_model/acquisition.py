@@ -194,15 +194,20 @@ def burst_maps(snapshots, preamble, preamble_len, guard):
     return maps
 
 
-def combine_coefficients(first_times, decim, carrier_hz):
-    """Row steps a_k (16 fraction bits) and rate steps d_k (24 fraction bits) of every burst."""
+def combine_coefficients(first_times, decim, carrier_hz, grid_offsets=None):
+    """Row steps a_k and grid terms c_k (16 fraction bits), rate steps d_k (24 fraction bits)."""
     last = first_times[-1]
     spans = [min((last - first) & ((1 << 48) - 1), SPAN_LIMIT) for first in first_times]
     divisor = (decim * decim * carrier_hz) >> 24
     quotient = min((SAMPLE_RATE_INT << 15) // divisor, (1 << 24) - 1)
     rows = [(span * quotient) >> 31 for span in spans]
     rates = [(span * decim * RATE_PER_HYPOTHESIS) >> 32 for span in spans]
-    return rows, rates
+
+    # Grid term of each burst relative to the last, in rows
+    offsets = list(grid_offsets) if grid_offsets is not None else [0] * len(first_times)
+    inverse = (1 << 24) // decim
+    grids = [((offsets[-1] - offset) * inverse) >> 8 for offset in offsets]
+    return rows, rates, grids
 
 
 def hypotheses_in_use(count):
@@ -211,15 +216,15 @@ def hypotheses_in_use(count):
     return list(range(first, first + count))
 
 
-def combined_map(maps, first_times, decim, guard, carrier_hz, centre_freq, hypotheses):
+def combined_map(maps, first_times, decim, guard, carrier_hz, centre_freq, hypotheses, grid_offsets=None):
     """Combined cells, winning hypothesis, and the cells that can never be detected."""
-    row_steps, rate_steps = combine_coefficients(first_times, decim, carrier_hz)
+    row_steps, rate_steps, grid_terms = combine_coefficients(first_times, decim, carrier_hz, grid_offsets)
     signed = signed_bins()
     rows = np.arange(MAP_ROWS)[:, None]
     bins = np.arange(MAP_BINS)
 
     # Row shift of every burst per bin, and partial bins
-    shifts = [(signed * step + (1 << 15)) >> 16 for step in row_steps]
+    shifts = [(signed * step + grid + (1 << 15)) >> 16 for step, grid in zip(row_steps, grid_terms)]
     partial = np.zeros(MAP_BINS, dtype=bool)
     for shift in shifts:
         partial |= np.abs(shift) > guard
@@ -257,13 +262,14 @@ def combined_peaks(cells, winner, excluded, guard_cells, ref_log2, threshold, li
 
 
 def engine_job(snapshots, first_times, preamble, preamble_len, decim, guard, carrier_hz, centre_freq,
-               hypotheses, cfar_guard, cfar_ref_log2, cfar_threshold, combine=True):
-    """Peak list of one job. snapshots and first_times are in burst order, the last burst last."""
+               hypotheses, cfar_guard, cfar_ref_log2, cfar_threshold, combine=True, grid_offsets=None):
+    """Peak list of one job. snapshots, first_times and grid_offsets are in burst order, the last burst last."""
     if not combine:
         return search(snapshots[-1][0], snapshots[-1][1], preamble, preamble_len, 0, cfar_guard, cfar_ref_log2,
                       cfar_threshold)[0]
     guard = min(guard, 36)
     decim = min(max(decim, 64), 256)
     maps = burst_maps(snapshots, preamble, preamble_len, guard)
-    cells, winner, excluded = combined_map(maps, first_times, decim, guard, carrier_hz, centre_freq, hypotheses)
+    cells, winner, excluded = combined_map(maps, first_times, decim, guard, carrier_hz, centre_freq, hypotheses,
+                                           grid_offsets)
     return combined_peaks(cells, winner, excluded, cfar_guard, cfar_ref_log2, cfar_threshold)

@@ -48,6 +48,14 @@ class Close:
     samples_q: np.ndarray = None
 
 
+def grid_offset(close):
+    """Input samples from the start the capture asked for to the snapshot's first sample."""
+    offset = (close.first_time - close.start) & TIME_MASK
+    if offset >= close.cfg.decim:
+        raise CaseHazard(f"snapshot of channel {close.channel} starts {offset} samples after its window")
+    return offset
+
+
 class SlotStream:
     """A slot and every decimated output it has produced so far."""
 
@@ -570,9 +578,10 @@ class ChipModel:
             snap_q[:len(taken.samples_q)] = taken.samples_q
             snapshots.append((snap_i, snap_q))
         first_times = [job.closes[burst].first_time for burst in range(job.bursts)]
+        grid_offsets = [grid_offset(job.closes[burst]) for burst in range(job.bursts)]
         peaks = engine_job(snapshots, first_times, close.cfg.preamble, close.cfg.preamble_len, close.cfg.decim,
                            guard, self.management.carrier_hz, job.centre_freq, cfg.hypotheses, cfg.cfar_guard,
-                           cfg.cfar_ref_log2, cfg.cfar_threshold, combine=self.combine)
+                           cfg.cfar_ref_log2, cfg.cfar_threshold, combine=self.combine, grid_offsets=grid_offsets)
 
         # Bound the result time by the load, the job and the wait for the close order
         engine_cycles = 2 + job.bursts * (196 + 2) + job_cycles(guard, self.combine) + 2

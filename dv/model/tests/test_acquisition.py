@@ -91,8 +91,8 @@ def test_peak_list_order_and_limit():
 
 def test_combine_coefficients():
     print("acquisition: row and rate steps over a one-second span")
-    rows, rates = combine_coefficients([0, 28_125_000], 64, 1_600_000_000)
-    assert rows[1] == 0 and rates[1] == 0
+    rows, rates, grids = combine_coefficients([0, 28_125_000], 64, 1_600_000_000)
+    assert rows[1] == 0 and rates[1] == 0 and grids == [0, 0]
     assert abs(rows[0] / 65536 - 28.125e6**2 / (256 * 64**2 * 1.6e9)) < 1e-4
     assert abs(rates[0] / 2**24 - 50.0 * 256 * 64 / 28.125e6) < 1e-6
     assert hypotheses_in_use(17) == list(range(0, 17))
@@ -103,7 +103,7 @@ def test_combine_coefficients():
 def test_combine_follows_a_shifted_burst():
     print("acquisition: an earlier burst shifted by rows and bins adds to the last")
     guard, first_times = 36, [0, 20_000_000]
-    rows, rates = combine_coefficients(first_times, 64, 1_600_000_000)
+    rows, rates, _ = combine_coefficients(first_times, 64, 1_600_000_000)
     cells = np.zeros((64 + 2 * guard, 256), dtype=np.int64)
     last = cells.copy()
     target_row, target_bin, hypothesis = 30, 10, 16
@@ -126,3 +126,26 @@ def test_doppler_limit_blocks_outer_bins():
     _, _, excluded = combined_map(maps, [0], 64, 0, 1_600_000_000, 0, 1)
     allowed = np.nonzero(~excluded[0])[0]
     assert set(allowed) == set(range(0, 24)) | set(range(233, 256))
+
+
+def test_grid_offsets_shift_rows():
+    print("acquisition: the grid difference of two snapshots moves the row, rounded once with the Doppler term")
+    rows, _, grids = combine_coefficients([0, 1000], 64, 1_600_000_000, [0, 40])
+    assert grids == [(40 * ((1 << 24) // 64)) >> 8, 0]
+    _, _, grids = combine_coefficients([0, 1000], 64, 1_600_000_000, [40, 0])
+    assert grids[0] == -40960
+
+    # A burst on the centre trajectory, 40 samples earlier in the last snapshot's rows
+    guard = 4
+    first = np.zeros((64 + 2 * guard, 256), dtype=np.int64)
+    last = first.copy()
+    first[20 + guard, 5] = 700
+    last[19 + guard, 5] = 900
+    total, _, _ = combined_map([first, last], [0, 1000], 64, guard, 1_600_000_000, 0, 1, [0, 40])
+    assert total[19, 5] == 1600
+    total, _, _ = combined_map([first, last], [0, 1000], 64, guard, 1_600_000_000, 0, 1, [0, 20])
+    assert total[19, 5] == 900 and total[20, 5] == 700
+
+    # Offsets not below R are used as given
+    _, _, grids = combine_coefficients([0, 1000], 64, 1_600_000_000, [0, 200])
+    assert (grids[0] + (1 << 15)) >> 16 == 3
