@@ -545,6 +545,11 @@ class ChipModel:
 
     def _dispatch(self, time):
         if wrap(time - self.engine_free_at, 48) < 0:
+            waiting = [job.channel for queue in self.queues for job in queue
+                       if self.bank.channels[job.channel].generation == job.generation]
+            if waiting:
+                raise CaseHazard(f"jobs of channels {waiting} wait for the engine behind another job, "
+                                 f"whose end is not modelled")
             return
 
         # Discard jobs whose channel moved on
