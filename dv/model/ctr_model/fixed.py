@@ -334,6 +334,12 @@ class ChipModel:
             self.active[channel] = replace(new)
         return True
 
+    def _unsettled_records(self):
+        for record in self.bank.unsettled:
+            record.emit_time = record.close_time
+            self.records.append(record)
+        self.bank.unsettled = []
+
     def _buffers_in_use(self, client):
         return sum(1 for owner in self.pool_owner.values() if owner == client)
 
@@ -343,6 +349,7 @@ class ChipModel:
         cfg = self.active[channel]
         now = (time - 1) & TIME_MASK
         plan = self.bank.enable(channel, cfg, self.management.owners[channel], self.ctrl[channel] & 2, now)
+        self._unsettled_records()
         self._open_track(time, channel, plan)
 
     def _stop_channel(self, time, channel):
@@ -727,5 +734,6 @@ class ChipModel:
         record.emit_time = close.close_time
         self.last_close[channel] = close.close_time
         self.records.append(record)
+        self._unsettled_records()
         if plan is not None:
             self._open_track(close.close_time + 1, channel, plan)

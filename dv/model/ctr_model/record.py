@@ -26,6 +26,7 @@ class Record:
     misses: int = 0
     close_time: int = 0
     emit_time: int = 0
+    unsettled: bool = False
 
     def words(self):
         word0 = ((self.toa & ((1 << 54) - 1))

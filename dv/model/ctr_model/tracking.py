@@ -18,6 +18,8 @@ TOA_MASK = (1 << 54) - 1
 WIN_TRACK = 0
 WIN_EMPTY = 1
 WIN_SNAPSHOT = 2
+UNSETTLED_RECORD_CYCLES = 67
+CYCLES_PER_SAMPLE = 16
 
 
 def wrap(value, bits):
@@ -116,27 +118,45 @@ class TrackingBank:
         self.k_const = carrier_constant(carrier_hz)
         self.carrier_phase = carrier_phase
         self.lock_lost = []
+        self.unsettled = []
 
     def set_carrier(self, carrier_hz):
         self.k_const = carrier_constant(carrier_hz)
 
-    def _next_window(self, chan, cfg, owner, state, epoch, seq):
-        """Propagate whole periods until the window starts after the slot has settled."""
+    def _next_window(self, chan, cfg, owner, state, epoch, seq, emit_time):
+        """Propagate whole periods until a window starts after the slot has settled.
+
+        Every window passed over this way takes a sequence number and yields a miss record.
+        """
         passes = 0
+        skipped = []
         start, f_epoch, f_start = plan_window(state, cfg, epoch)
         while not time_reached(start, epoch + settle(cfg.decim)) and passes < MAX_PASSES:
+            skipped.append(self._unsettled_record(chan, owner, state, seq + passes, emit_time, passes))
             state = propagate(state, cfg.period, self.k_const)
             passes += 1
             start, f_epoch, f_start = plan_window(state, cfg, epoch)
         acquiring = chan.lock == LOCK_ACQUIRING
         plan = WindowPlan(
-            seq=seq, start=start, epoch=epoch & TIME_MASK, length=cfg.offsets + 255,
+            seq=(seq + passes) & 0xFFFFFFFF, start=start, epoch=epoch & TIME_MASK, length=cfg.offsets + 255,
             kind=WIN_EMPTY if acquiring else WIN_TRACK, nco_freq=f_epoch, nco_rate=state.W,
             decim=cfg.decim, centre_freq=f_start, centre_rate=state.W,
             offered=acquiring and chan.pending_handoff is None, cfg=replace(cfg), client=owner,
             generation=chan.generation,
         )
+        self.unsettled = skipped
         return state, plan
+
+    def _unsettled_record(self, chan, owner, state, seq, emit_time, index):
+        record = Record(
+            channel=chan.index, client=owner, seq=seq & 0xFFFFFFFF, toa=state.T, lock_state=chan.lock,
+            miss_reason=MISS_ACQUIRING if chan.lock == LOCK_ACQUIRING else MISS_NOT_SETTLED,
+            doppler_mhz=doppler_mhz(state.F >> 16), rate_mhz_s=(state.W * C_RATE + (1 << 31)) >> 32,
+            phase=0, cn0=0, flags=0, misses=chan.misses,
+            close_time=emit_time + 1 + (UNSETTLED_RECORD_CYCLES * (index + 1)) // CYCLES_PER_SAMPLE,
+        )
+        record.unsettled = True
+        return record
 
     def enable(self, channel, cfg, owner, warm, now):
         chan = self.channels[channel]
@@ -150,7 +170,8 @@ class TrackingBank:
         chan.pending_handoff = None
         chan.state = Prediction(T=(64 * cfg.start) & TOA_MASK, F=wrap(cfg.centre_freq << 16, 48),
                                 W=cfg.centre_rate, J=0)
-        chan.state, chan.window = self._next_window(chan, cfg, owner, chan.state, now + LEAD, 0)
+        chan.state, chan.window = self._next_window(chan, cfg, owner, chan.state, now + LEAD, 0, now)
+        chan.seq = chan.window.seq
         chan.window.retuned = False
         chan.window.handoff = False
         chan.win_handoff = False
@@ -199,8 +220,8 @@ class TrackingBank:
             state = Prediction(
                 T=(state.T + ((et * cfg.gain_time) >> 16)) & TOA_MASK,
                 F=wrap(state.F + ef * cfg.gain_freq, 48),
-                W=wrap(state.W + ((ef * cfg.gain_rate) >> 2), 32),
-                J=wrap(state.J + ((ef * cfg.gain_rate) >> 5), 32),
+                W=wrap(state.W + ((ef * cfg.gain_rate << cfg.gain_rate_shift) >> 2), 32),
+                J=wrap(state.J + ((ef * cfg.gain_rate << cfg.gain_rate_shift) >> 5), 32),
             )
 
         # Lock state and misses
@@ -264,8 +285,8 @@ class TrackingBank:
             chan.pending_handoff = None
         else:
             state = propagate(state, cfg.period, self.k_const)
-        chan.state, chan.window = self._next_window(chan, cfg, owner, state, epoch, chan.seq + 1)
-        chan.seq += 1
+        chan.state, chan.window = self._next_window(chan, cfg, owner, state, epoch, chan.seq + 1, close.close_time)
+        chan.seq = chan.window.seq
         chan.window.handoff = take_handoff
         chan.window.retuned = retuned
         chan.win_handoff = take_handoff
