@@ -60,3 +60,51 @@ def test_record_round_trip():
                  "cn0", "flags", "misses"):
         assert getattr(again, name) == getattr(record, name), name
     assert record.words()[3] >> 48 == 0
+
+
+def test_start_below_the_lead_gives_a_miss_record():
+    print("tracking: a first window that cannot settle yields record 0 as a miss, the next window is 1")
+    from ctr_model.constants import LOCK_PULL_IN, MISS_NOT_SETTLED
+    from ctr_model.tracking import TrackingBank
+    for margin, expected in ((0, 0), (-1, 1)):
+        bank = TrackingBank()
+        now = 1000
+        cfg = ChannelConfig(decim=64, offsets=16, period=40000, start=now + 64 + 28 * 64 + margin)
+        plan = bank.enable(0, cfg, 2, True, now)
+        assert plan.seq == expected
+        assert len(bank.unsettled) == expected
+        if expected:
+            record = bank.unsettled[0]
+            assert (record.seq, record.miss_reason, record.lock_state, record.client) == (0, MISS_NOT_SETTLED,
+                                                                                         LOCK_PULL_IN, 2)
+            assert record.toa == 64 * cfg.start and record.flags == 0 and record.cn0 == 0
+
+
+def test_rate_gain_shift_scales_the_exact_product():
+    print("tracking: the rate gain shift multiplies ef * gr before the right shifts")
+    from ctr_model.correlator import CORR_OK
+    from ctr_model.tracking import TrackingBank
+
+    class Result:
+        status = CORR_OK
+        cn0 = 60 * 256
+        toa = 64 * 100000
+        resid_freq = -3
+        angle = 0
+
+    class Close:
+        channel = 0
+        client = 0
+        seq = 0
+        close_time = 120000
+        nco_freq = nco_rate = nco_cycles = nco_phase = nco_sample_time = 0
+
+    for shift in (0, 4, 7):
+        bank = TrackingBank()
+        cfg = ChannelConfig(decim=64, offsets=16, period=40000, start=100000, gain_rate=0x8001,
+                            gain_rate_shift=shift, lock_threshold=0)
+        bank.enable(0, cfg, 0, True, 1000)
+        before = bank.channels[0].state
+        bank.process(Result(), Close(), cfg, 0, False)
+        product = -3 * 0x8001 * (1 << shift)
+        assert bank.channels[0].state.J == before.J + (product >> 5)
