@@ -19,7 +19,9 @@ SECOND = 28_125_000
 RATE_PER_HYPOTHESIS = 1_166_016
 RESULT_HAZARD = UPDATE_EPOCH
 CLOSE_LEEWAY = 300
-VERIFY_WAIT_JOBS = 8
+VERIFY_CYCLES = 2052
+HANDOFF_TRACK_JOBS = 48
+VERIFY_QUEUE_JOBS = 49
 
 
 @dataclass
@@ -129,6 +131,7 @@ class AcqReport:
     cn0: int
     peaks: list
     read: bool = False
+    early: int = None
 
 
 MANAGEMENT_RW = ({regs.CARRIER_FREQ, regs.INPUT_STATUS, regs.MGMT_IRQ_STATUS, regs.MGMT_IRQ_ENABLE}
@@ -164,6 +167,8 @@ class ChipModel:
         self.queues = [[] for _ in range(NUM_CLIENTS)]
         self.last_served = NUM_CLIENTS - 1
         self.engine_free_at = 0
+        self.verify_free_at = None
+        self.verify_depth = 0
         self.pool_owner = {}
         self.slot_client = {}
         self.timers = []
@@ -218,7 +223,9 @@ class ChipModel:
             if item.client == client and wrap(time - item.time, 48) >= 0:
                 report = item
         for item in self.reports:
-            if item.client == client and abs(wrap(time - item.time, 48)) < 2 * RESULT_HAZARD:
+            first = item.time if item.early is None else item.early
+            if item.client == client and wrap(time - (first - 2 * RESULT_HAZARD), 48) > 0 \
+                    and wrap(item.time + 2 * RESULT_HAZARD - time, 48) > 0:
                 raise CaseHazard(f"acquisition register read at {time} meets a result of client {client}")
         if offset == regs.ACQ_STATUS:
             if report is None:
@@ -595,40 +602,55 @@ class ChipModel:
                            guard, self.management.carrier_hz, job.centre_freq, cfg.hypotheses, cfg.cfar_guard,
                            cfg.cfar_ref_log2, cfg.cfar_threshold, combine=self.combine, grid_offsets=grid_offsets)
 
-        # Bound the result time by the load, the job and the wait for the close order
-        engine_cycles = 2 + job.bursts * (196 + 2) + job_cycles(guard, self.combine) + 2
-        early = time + engine_cycles // CYCLES_PER_SAMPLE
-        late = time + CLOSE_LEEWAY + (engine_cycles + 256) // CYCLES_PER_SAMPLE + 1
-        self.engine_free_at = late
+        # Stamp the hand-off with the job's due time
+        if wrap(time - close.close_time, 48) != 0:
+            raise CaseHazard(f"job of channel {job.channel} waited for the engine, so its hand-off time is not known")
+        cycles = job_cycles(guard, self.combine)
+        verify = cfg.verify_count
+        due = (close.close_time + cycles // CYCLES_PER_SAMPLE + close.cfg.decim + 32 * job.bursts + 128 * verify
+               + 32) & TIME_MASK
+        formed = time + (cycles + 200 * job.bursts + 4) // CYCLES_PER_SAMPLE
+        late = due + (HANDOFF_TRACK_JOBS * VERIFY_CYCLES * verify) // CYCLES_PER_SAMPLE + 1
+        queued = self.verify_free_at is not None and wrap(self.verify_free_at - formed, 48) > 0
+        if queued:
+            late += (VERIFY_QUEUE_JOBS * VERIFY_CYCLES * self.verify_depth) // CYCLES_PER_SAMPLE
+        self.engine_free_at = formed
+        self.verify_free_at = due
+        self.verify_depth = verify
 
         # Verify peaks in strength order
         found = None
-        checks = 0
         for peak in peaks[:cfg.verify_count]:
-            checks += 1
             result = correlate(close.samples_i, close.samples_q, close.first_time, close.cfg.preamble,
                                close.cfg.preamble_len, close.cfg.decim, 64, first_row=guard, rotation_bin=peak.bin)
             if result.status == CORR_OK and result.cn0 >= cfg.lock_threshold:
                 found = (peak, result)
                 break
-        # Each check may also wait behind tracking jobs of up to 2,048 cycles
-        early += (160 + 16 * 64 + 172) // CYCLES_PER_SAMPLE
-        late += checks * (2048 + VERIFY_WAIT_JOBS * 2048) // CYCLES_PER_SAMPLE
         job.state = "verifying"
-        self._timer(early, "handoff", (job, peaks, found, early, late))
+        self._timer(formed, "handoff", (job, peaks, found, formed, due, late, queued))
 
     def _timer(self, time, kind, payload):
         self.timer_count += 1
         heapq.heappush(self.timers, (time, self.timer_count, kind, payload))
 
-    def _handoff(self, job, peaks, found, early, late):
+    def _handoff(self, job, peaks, found, formed, due, late, queued):
         chan = self.bank.channels[job.channel]
         close = job.last_close
+        verify_span = (VERIFY_CYCLES * self.active[job.channel].verify_count) // CYCLES_PER_SAMPLE
+
+        # The bank must take the hand-off clear of a result of the same channel
         window = self.windows.get(job.channel)
         if window is not None and window.close_time is not None:
-            if (wrap(window.close_time - (early - CLOSE_LEEWAY), 48) >= 0
-                    and wrap(late + CLOSE_LEEWAY - window.close_time, 48) >= 0):
+            if (wrap(window.close_time - (formed - CLOSE_LEEWAY), 48) >= 0
+                    and wrap(due + CLOSE_LEEWAY - window.close_time, 48) >= 0):
                 raise CaseHazard(f"hand-off of channel {job.channel} meets the close of window {window.close.seq}")
+
+        # A tracking window closing during the verification can delay the hand-off past its due time
+        closes = [record.close_time for record in self.records]
+        closes += [open_window.close_time for open_window in self.windows.values() if open_window.close_time is not None]
+        contended = queued or any(wrap(when - (formed - verify_span - CLOSE_LEEWAY), 48) >= 0
+                                  and wrap(due - when, 48) >= 0 for when in closes)
+
         seq = None
         current = chan.generation == job.generation and self.management.owners[job.channel] == job.client
         if found is not None and current:
@@ -637,21 +659,23 @@ class ChipModel:
             rate = wrap(job.centre_rate + (peak.hypothesis - 8) * RATE_PER_HYPOTHESIS, 32)
             cfg = self.active[job.channel]
             forced = self.handoff_override.get(job.channel)
-            outcomes = []
-            for when in (early, late):
-                saved = (chan.pending_handoff, chan.generation)
-                outcomes.append(self.bank.handoff(job.channel, job.generation, when, result.toa, freq, rate, cfg))
-                chan.pending_handoff, chan.generation = saved
-            if forced is None and outcomes[0] != outcomes[1]:
-                raise CaseHazard(f"hand-off window of channel {job.channel} depends on timing: {outcomes}")
-            seq = self.bank.handoff(job.channel, job.generation, early if forced is None else late,
-                                    result.toa, freq, rate, cfg)
+            if contended:
+                outcomes = []
+                for when in (due, late):
+                    saved = (chan.pending_handoff, chan.generation)
+                    outcomes.append(self.bank.handoff(job.channel, job.generation, when, result.toa, freq, rate,
+                                                      cfg))
+                    chan.pending_handoff, chan.generation = saved
+                if forced is None and outcomes[0] != outcomes[1]:
+                    raise CaseHazard(f"hand-off of channel {job.channel} meets tracking jobs, so its window "
+                                     f"depends on timing: {outcomes}")
+            seq = self.bank.handoff(job.channel, job.generation, due, result.toa, freq, rate, cfg)
             if forced is not None and chan.pending_handoff is not None:
                 self._force_handoff(job.channel, forced, result.toa, freq, rate, cfg)
                 seq = forced
         self._free_job(job)
         self.reports.append(AcqReport(late, job.client, job.channel, job.generation, seq is not None, seq or 0,
-                                      found[1].cn0 if seq is not None else 0, peaks))
+                                      found[1].cn0 if seq is not None else 0, peaks, early=formed))
 
     def _force_handoff(self, channel, seq, toa, freq, rate, cfg):
         """Rebuild the pending hand-off for a sequence number given by the case."""
