@@ -132,7 +132,7 @@ def channel_config(case, spec, sources):
     cfg.preamble_len = spec.get("preamble_len", source.preamble_len if source else 32)
     cfg.decim = spec.get("decim", source.decim if source else 64)
     cfg.offsets = spec.get("offsets", 16)
-    cfg.period = spec.get("period", source.period if source else 30000)
+    cfg.period = spec.get("period", source.period if source else regs.PERIOD_MIN)
     enable_at = spec.get("enable_at", 16)
 
     # Predict the first burst after the channel can open a window
@@ -162,6 +162,17 @@ def channel_config(case, spec, sources):
     cfg.gain_freq = gains.get("freq", 32768)
     cfg.gain_rate = gains.get("rate", min(65535, (1 << 34) // (256 * cfg.period)))
     return cfg
+
+
+def check_config(cfg, combine, channel):
+    """Stop on a channel setting that the registers would refuse, so a case never runs on reset values."""
+    current = regs.ChannelConfig()
+    for offset, value in cfg.register_values():
+        if offset == regs.CH_ACQ and not combine and cfg.bursts > 1:
+            continue
+        current = current.with_register(offset, value, combine)
+        if current is None:
+            raise ValueError(f"channel {channel}: register {offset:#x} value {value:#x} is out of range")
 
 
 def settle_stream(script, index):
@@ -205,6 +216,7 @@ def build_script(case, sources, combine):
     for spec in case.get("channels", []):
         client, channel = spec.get("client", 0), spec["channel"]
         cfg = channel_config(case, spec, sources)
+        check_config(cfg, combine, channel)
         for offset, value in cfg.register_values():
             script.write(0, regs.channel_reg(client, channel, offset), value, user)
         enable_at = spec.get("enable_at", 16)

@@ -149,3 +149,26 @@ def test_grid_offsets_shift_rows():
     # Offsets not below R are used as given
     _, _, grids = combine_coefficients([0, 1000], 64, 1_600_000_000, [0, 200])
     assert (grids[0] + (1 << 15)) >> 16 == 3
+
+
+def test_grid_difference_can_push_a_burst_past_the_guard():
+    print("acquisition: a row shift beyond G leaves the burst out and marks the cell partial")
+    guard = 2
+    first = np.full((64 + 2 * guard, 256), 50, dtype=np.int64)
+    last = np.full((64 + 2 * guard, 256), 70, dtype=np.int64)
+
+    # At R = 64 a grid difference of 63 samples and a Doppler term near half a row round to 2 or 3 rows
+    span = 2_000_000
+    rows, _, grids = combine_coefficients([0, span], 64, 1_600_000_000, [0, 63])
+    shifts = (model_bins() * rows[0] + grids[0] + (1 << 15)) >> 16
+    total, _, excluded = combined_map([first, last], [0, span], 64, guard, 1_600_000_000, 0, 1, [0, 63])
+    inside = np.nonzero(np.abs(shifts) <= guard)[0]
+    outside = np.nonzero(np.abs(shifts) > guard)[0]
+    assert len(inside) and len(outside)
+    assert np.all(total[:, inside] == 120) and np.all(total[:, outside] == 70)
+    assert np.all(excluded[:, outside]) and not np.any(excluded[:, inside[(np.abs(inside - 128) > 110)]])
+
+
+def model_bins():
+    bins = np.arange(256)
+    return np.where(bins < 128, bins, bins - 256)

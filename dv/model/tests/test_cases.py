@@ -45,3 +45,15 @@ def test_case_output_is_repeatable(tmp_path):
         write_outputs(result, str(folder))
         outputs.append([(folder / name).read_text() for name in ("samples.hex", "script.txt", "expected.txt")])
     assert outputs[0] == outputs[1]
+
+
+def test_case_with_illegal_settings_is_refused():
+    print("cases: a channel setting the registers refuse stops the case writer")
+    case = load_case("track_warm")
+    case["channels"][0]["offsets"] = 9
+    with pytest.raises(ValueError):
+        run_case(case, log=lambda *args: None)
+    case = load_case("track_warm")
+    case["sources"][0]["period"] = 32767
+    with pytest.raises(ValueError):
+        run_case(case, log=lambda *args: None)
