@@ -161,6 +161,7 @@ def channel_config(case, spec, sources):
     cfg.gain_time = gains.get("time", 32768)
     cfg.gain_freq = gains.get("freq", 32768)
     cfg.gain_rate = gains.get("rate", min(65535, (1 << 34) // (256 * cfg.period)))
+    cfg.gain_rate_shift = gains.get("rate_shift", 0)
     return cfg
 
 
