@@ -108,3 +108,24 @@ def test_rate_gain_shift_scales_the_exact_product():
         bank.process(Result(), Close(), cfg, 0, False)
         product = -3 * 0x8001 * (1 << shift)
         assert bank.channels[0].state.J == before.J + (product >> 5)
+
+
+def test_due_time_leaves_the_window_to_the_outstanding_one():
+    print("tracking: with an idle engine the hand-off limit falls before the window after the outstanding one")
+    from ctr_model.acquisition import job_cycles
+    from ctr_model.constants import UPDATE_EPOCH, guard_rows
+    from ctr_model.regs import MIN_OFFSETS, PERIOD_MIN
+    smallest = None
+    for combine in (True, False):
+        for decim in range(64, 257, 8):
+            guard = guard_rows(decim) if combine else 0
+            for offsets in range(MIN_OFFSETS, 65, 6):
+                for period in (PERIOD_MIN, 50_000, 100_000):
+                    # First window that settles after the snapshot's window, then the one after it
+                    settled = max(1, -(-((offsets + 275) * decim + UPDATE_EPOCH) // period))
+                    start = (settled + 1) * period - (offsets // 2) * decim
+                    snapshot_close = (319 + guard) * decim
+                    due = snapshot_close + job_cycles(guard, combine) // 16 + decim + 32 * 4 + 128 * 4 + 32
+                    margin = start - (due + UPDATE_EPOCH + 20 * decim)
+                    smallest = margin if smallest is None else min(smallest, margin)
+    assert smallest > 10_000
