@@ -21,6 +21,7 @@ CASE_DIR = os.path.join(os.path.dirname(os.path.dirname(os.path.dirname(os.path.
 SETTLE_READS = 24
 ENABLE_GAP_AFTER = 128
 CLOSE_HAZARD = 320
+UNSETTLED_HAZARD = 64
 
 REGISTER_NAMES = {
     "CTRL": regs.CH_CTRL, "PREAMBLE_LO": regs.CH_PREAMBLE_LO, "PREAMBLE_HI": regs.CH_PREAMBLE_HI,
@@ -283,6 +284,14 @@ def check_stream_end(model, samples):
         if close is not None and 0 <= samples - close < CLOSE_HAZARD:
             raise CaseHazard(f"window {window.close.seq} of channel {channel} closes at {close}, "
                              f"too near the end of the stream")
+    for record in model.records:
+        if not record.unsettled:
+            continue
+        for other in model.records:
+            if (other.client == record.client and other.channel != record.channel
+                    and abs(other.close_time - record.close_time) <= UNSETTLED_HAZARD):
+                raise CaseHazard(f"miss record {record.seq} of channel {record.channel}, which cannot settle, "
+                                 f"meets a record of channel {other.channel} at {other.close_time}")
     for record in model.records:
         if 0 <= samples - record.close_time < CLOSE_HAZARD:
             raise CaseHazard(f"record of channel {record.channel} closes at {record.close_time}, "
