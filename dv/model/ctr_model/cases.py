@@ -21,6 +21,7 @@ CASE_DIR = os.path.join(os.path.dirname(os.path.dirname(os.path.dirname(os.path.
 SETTLE_READS = 24
 ENABLE_GAP_AFTER = 128
 CLOSE_HAZARD = 320
+UNSETTLED_HAZARD = 64
 
 REGISTER_NAMES = {
     "CTRL": regs.CH_CTRL, "PREAMBLE_LO": regs.CH_PREAMBLE_LO, "PREAMBLE_HI": regs.CH_PREAMBLE_HI,
@@ -132,7 +133,7 @@ def channel_config(case, spec, sources):
     cfg.preamble_len = spec.get("preamble_len", source.preamble_len if source else 32)
     cfg.decim = spec.get("decim", source.decim if source else 64)
     cfg.offsets = spec.get("offsets", 16)
-    cfg.period = spec.get("period", source.period if source else 30000)
+    cfg.period = spec.get("period", source.period if source else regs.PERIOD_MIN)
     enable_at = spec.get("enable_at", 16)
 
     # Predict the first burst after the channel can open a window
@@ -161,7 +162,19 @@ def channel_config(case, spec, sources):
     cfg.gain_time = gains.get("time", 32768)
     cfg.gain_freq = gains.get("freq", 32768)
     cfg.gain_rate = gains.get("rate", min(65535, (1 << 34) // (256 * cfg.period)))
+    cfg.gain_rate_shift = gains.get("rate_shift", 0)
     return cfg
+
+
+def check_config(cfg, combine, channel):
+    """Stop on a channel setting that the registers would refuse, so a case never runs on reset values."""
+    current = regs.ChannelConfig()
+    for offset, value in cfg.register_values():
+        if offset == regs.CH_ACQ and not combine and cfg.bursts > 1:
+            continue
+        current = current.with_register(offset, value, combine)
+        if current is None:
+            raise ValueError(f"channel {channel}: register {offset:#x} value {value:#x} is out of range")
 
 
 def settle_stream(script, index):
@@ -205,6 +218,7 @@ def build_script(case, sources, combine):
     for spec in case.get("channels", []):
         client, channel = spec.get("client", 0), spec["channel"]
         cfg = channel_config(case, spec, sources)
+        check_config(cfg, combine, channel)
         for offset, value in cfg.register_values():
             script.write(0, regs.channel_reg(client, channel, offset), value, user)
         enable_at = spec.get("enable_at", 16)
@@ -270,6 +284,14 @@ def check_stream_end(model, samples):
         if close is not None and 0 <= samples - close < CLOSE_HAZARD:
             raise CaseHazard(f"window {window.close.seq} of channel {channel} closes at {close}, "
                              f"too near the end of the stream")
+    for record in model.records:
+        if not record.unsettled:
+            continue
+        for other in model.records:
+            if (other.client == record.client and other.channel != record.channel
+                    and abs(other.close_time - record.close_time) <= UNSETTLED_HAZARD):
+                raise CaseHazard(f"miss record {record.seq} of channel {record.channel}, which cannot settle, "
+                                 f"meets a record of channel {other.channel} at {other.close_time}")
     for record in model.records:
         if 0 <= samples - record.close_time < CLOSE_HAZARD:
             raise CaseHazard(f"record of channel {record.channel} closes at {record.close_time}, "
