@@ -136,117 +136,146 @@ module ctr_regs
   } acq_store_t;
 
   // Access phases
-  logic access;
-  logic decode_cycle;
-  logic complete;
+  logic                                              access;
+  logic                                              decode_cycle;
+  logic                                              complete;
 
   // Access decode
-  logic [2:0] page;
-  logic [11:0] offset;
-  logic mgmt_page;
-  logic client_page;
-  client_t client;
-  logic chan_window;
-  channel_t chan_index;
-  logic [3:0] chan_reg;
-  logic [4:0] owner_index;
-  client_t ring_client;
-  client_t quota_client;
-  logic [2:0] peak_index;
-  set_id_t status_set;
+  logic         [             2:0]                   page;
+  logic         [            11:0]                   offset;
+  logic                                              mgmt_page;
+  logic                                              client_page;
+  client_t                                           client;
+  logic                                              chan_window;
+  channel_t                                          chan_index;
+  logic         [             3:0]                   chan_reg;
+  logic         [             4:0]                   owner_index;
+  client_t                                           ring_client;
+  client_t                                           quota_client;
+  logic         [             2:0]                   peak_index;
+  set_id_t                                           status_set;
 
   // Access outcome
-  logic hit;
-  logic read_only;
-  logic value_ok;
-  logic refused;
-  logic [31:0] read_value;
-  logic accepted_read;
-  logic plain_read;
+  logic                                              hit;
+  logic                                              read_only;
+  logic                                              value_ok;
+  logic                                              refused;
+  logic         [            31:0]                   read_value;
+  logic                                              accepted_read;
+  logic                                              plain_read;
 
   // Access held for the completing cycle
-  logic ready_q;
-  logic held_write_q;
-  logic held_refused_q;
-  logic held_mgmt_q;
-  logic held_client_page_q;
-  client_t held_client_q;
-  logic [11:0] held_offset_q;
-  logic held_chan_window_q;
-  channel_t held_chan_index_q;
-  logic [31:0] read_data_q;
-  client_t held_quota_client;
-  client_t held_ring_client;
-  logic [4:0] held_owner_index;
-  logic buf_quota_short;
-  logic owner_busy;
-  logic late_refused;
-  logic commit;
+  logic                                              ready_q;
+  logic                                              held_write_q;
+  logic                                              held_refused_q;
+  logic                                              held_mgmt_q;
+  logic                                              held_client_page_q;
+  client_t                                           held_client_q;
+  logic         [            11:0]                   held_offset_q;
+  logic                                              held_chan_window_q;
+  channel_t                                          held_chan_index_q;
+  logic         [            31:0]                   read_data_q;
+  client_t                                           held_quota_client;
+  client_t                                           held_ring_client;
+  logic         [             4:0]                   held_owner_index;
+  logic                                              buf_quota_short;
+  logic                                              owner_busy;
+  logic                                              late_refused;
+  logic                                              commit;
 
   // Register state
-  logic [31:0] carrier_freq_q;
-  logic input_status_q;
-  logic [NUM_CLIENTS-1:0][3:0] weight_q;
-  logic [NUM_CLIENTS-1:0][6:0] buf_quota_q;
-  logic [NUM_CLIENTS-1:0][3:0] slot_quota_q;
-  client_t [NUM_CHANNELS-1:0] owner_q;
-  ring_cfg_t [NUM_CLIENTS-1:0] ring_q;
-  logic [NUM_CLIENTS-1:0] ring_enable_q;
-  logic [NUM_CLIENTS-1:0][AXI_ADDR_W-1:0] ring_base_q;
-  logic [NUM_CLIENTS-1:0][4:0] ring_size_q;
-  logic [NUM_CLIENTS-1:0][31:0] ring_tail_q;
-  logic [NUM_CLIENTS-1:0][31:0] ring_threshold_q;
-  logic [NUM_CLIENTS-1:0][31:0] timeout_q;
-  logic [NUM_CLIENTS-1:0][31:0] set_rate_q;
-  acq_store_t [NUM_CLIENTS-1:0] acq_q;
-  logic [15:0] count_high_q;
-  logic [19:0] pps_high_q;
-  logic sample_bit_q;
+  logic         [            31:0]                   carrier_freq_q;
+  logic                                              input_status_q;
+  logic         [ NUM_CLIENTS-1:0][             3:0] weight_q;
+  logic         [ NUM_CLIENTS-1:0][             6:0] buf_quota_q;
+  logic         [ NUM_CLIENTS-1:0][             3:0] slot_quota_q;
+  client_t      [NUM_CHANNELS-1:0]                   owner_q;
+  ring_cfg_t    [ NUM_CLIENTS-1:0]                   ring_q;
+  logic         [ NUM_CLIENTS-1:0]                   ring_enable_q;
+  logic         [ NUM_CLIENTS-1:0][  AXI_ADDR_W-1:0] ring_base_q;
+  logic         [ NUM_CLIENTS-1:0][             4:0] ring_size_q;
+  logic         [ NUM_CLIENTS-1:0][            31:0] ring_tail_q;
+  logic         [ NUM_CLIENTS-1:0][            31:0] ring_threshold_q;
+  logic         [ NUM_CLIENTS-1:0][            31:0] timeout_q;
+  logic         [ NUM_CLIENTS-1:0][            31:0] set_rate_q;
+  acq_store_t   [ NUM_CLIENTS-1:0]                   acq_q;
+  logic         [            15:0]                   count_high_q;
+  logic         [            19:0]                   pps_high_q;
+  logic                                              sample_bit_q;
 
   // Channel windows
-  logic [NUM_CHANNELS-1:0] chan_write;
-  logic [NUM_CHANNELS-1:0][31:0] chan_rdata;
-  logic [NUM_CHANNELS-1:0] chan_enabled;
+  logic         [NUM_CHANNELS-1:0]                   chan_write;
+  logic         [NUM_CHANNELS-1:0][            31:0] chan_rdata;
+  logic         [NUM_CHANNELS-1:0]                   chan_enabled;
 
   // Sums and checks
-  logic [8:0] buf_quota_sum;
-  logic [4:0] slot_quota_sum;
-  logic [NUM_CLIENTS-1:0][31:0] head_q;
-  logic [NUM_CLIENTS-1:0] ring_enable_last_q;
-  logic [NUM_CLIENTS-1:0][31:0] occupancy_q;
-  logic [NUM_CLIENTS-1:0] ring_full;
-  logic [NUM_CLIENTS-1:0] tail_in_range;
-  logic [NUM_CLIENTS-1:0] threshold_in_range;
-  logic [NUM_CLIENTS-1:0] tail_in_range_q;
-  logic tail_overrun;
-  logic [31:0] feature_word;
+  logic         [             8:0]                   buf_quota_sum;
+  logic         [             4:0]                   slot_quota_sum;
+  logic         [ NUM_CLIENTS-1:0][            31:0] head_q;
+  logic         [ NUM_CLIENTS-1:0]                   ring_enable_last_q;
+  logic         [ NUM_CLIENTS-1:0][            31:0] occupancy_q;
+  logic         [ NUM_CLIENTS-1:0]                   ring_full;
+  logic         [ NUM_CLIENTS-1:0]                   tail_in_range;
+  logic         [ NUM_CLIENTS-1:0]                   threshold_in_range;
+  logic         [ NUM_CLIENTS-1:0]                   tail_in_range_q;
+  logic                                              tail_overrun;
+  logic         [            31:0]                   feature_word;
 
   // Set commands
-  set_op_e command_op;
-  set_id_t command_set;
-  channel_t command_channel;
+  set_op_e                                           command_op;
+  set_id_t                                           command_set;
+  channel_t                                          command_channel;
   // Only the state, ratio and search count of the named set are checked
   // verilator lint_off UNUSEDSIGNAL
-  set_status_t command_status;
+  set_status_t                                       command_status;
   // verilator lint_on UNUSEDSIGNAL
-  logic command_owned;
-  logic command_armed_elsewhere;
-  logic command_ok;
+  logic                                              command_owned;
+  logic                                              command_armed_elsewhere;
+  logic                                              command_ok;
 
   // PPS latch
-  sample_time_t pps_count;
-  logic [3:0] pps_phase;
-  logic pps_latched;
+  sample_time_t                                      pps_count;
+  logic         [             3:0]                   pps_phase;
+  logic                                              pps_latched;
 
   // Interrupts
-  logic [MGMT_IRQ_W-1:0] mgmt_events;
-  logic [MGMT_IRQ_W-1:0] mgmt_status;
-  logic [MGMT_IRQ_W-1:0] mgmt_enable;
-  logic mgmt_clear;
-  logic mgmt_enable_write;
-  logic [NUM_CLIENTS-1:0][CLIENT_IRQ_W-1:0] client_status;
-  logic [NUM_CLIENTS-1:0][CLIENT_IRQ_W-1:0] client_enable;
-  logic sample_tick;
+  logic         [  MGMT_IRQ_W-1:0]                   mgmt_events;
+  logic         [  MGMT_IRQ_W-1:0]                   mgmt_status;
+  logic         [  MGMT_IRQ_W-1:0]                   mgmt_enable;
+  logic                                              mgmt_clear;
+  logic                                              mgmt_enable_write;
+  logic         [ NUM_CLIENTS-1:0][CLIENT_IRQ_W-1:0] client_status;
+  logic         [ NUM_CLIENTS-1:0][CLIENT_IRQ_W-1:0] client_enable;
+  logic                                              sample_tick;
+
+  // Register the request in the setup phase
+  // APB holds the request from the setup phase to the end of the access, so
+  // the decode can start from flops instead of the pins.
+  logic         [  APB_ADDR_W-1:0]                   request_addr_q;
+  logic                                              request_write_q;
+  logic         [  APB_DATA_W-1:0]                   request_wdata_q;
+  logic         [             3:0]                   request_strb_q;
+  logic         [             2:0]                   request_prot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      request_addr_q  <= '0;
+      request_write_q <= 1'b0;
+      request_wdata_q <= '0;
+      request_strb_q  <= '0;
+      request_prot_q  <= '0;
+    end else if (psel_i && !penable_i) begin
+      request_addr_q  <= paddr_i;
+      request_write_q <= pwrite_i;
+      request_wdata_q <= pwdata_i;
+      request_strb_q  <= pstrb_i;
+      request_prot_q  <= pprot_i;
+    end
+  end
+
+  `CTR_ASSERT(
+      ApbRequestStable,
+      psel_i && penable_i |-> paddr_i == request_addr_q && pwrite_i == request_write_q && pwdata_i == request_wdata_q && pstrb_i == request_strb_q && pprot_i == request_prot_q)
 
   // Split the access phase
   // The first access cycle decodes and checks the access and holds the result,
@@ -257,10 +286,10 @@ module ctr_regs
   assign complete = access && ready_q;
 
   // Decode the address
-  assign page = paddr_i[14:12];
-  assign offset = {paddr_i[11:2], 2'b00};
-  assign mgmt_page = !paddr_i[15] && page == 3'd0;
-  assign client_page = !paddr_i[15] && page >= 3'd1 && page <= 3'(NUM_CLIENTS);
+  assign page = request_addr_q[14:12];
+  assign offset = {request_addr_q[11:2], 2'b00};
+  assign mgmt_page = !request_addr_q[15] && page == 3'd0;
+  assign client_page = !request_addr_q[15] && page >= 3'd1 && page <= 3'(NUM_CLIENTS);
   assign client = client_t'(page - 3'd1);
   assign chan_window = client_page && offset >= CLIENT_CHAN_FIRST && offset < CLIENT_CHAN_END;
   assign chan_index = channel_t'(offset[11:6] - 6'(CHAN_WINDOW_FIRST));
@@ -307,13 +336,13 @@ module ctr_regs
   for (genvar c = 0; c < NUM_CLIENTS; c++) begin : g_occupancy
     assign ring_full[c] = occupancy_q[c] >= 32'(1) << ring_size_q[c];
 
-    assign threshold_in_range[c] = pwdata_i >= 32'd1 && pwdata_i <= 32'(1) << ring_size_q[c];
+    assign threshold_in_range[c] = request_wdata_q >= 32'd1 && request_wdata_q <= 32'(1) << ring_size_q[c];
 
     // Compare the new tail with the tail and head rather than subtract, to
     // keep the write data path short. The range wraps when the head has.
     assign tail_in_range[c] = head_q[c] >= ring_tail_q[c] ?
-        pwdata_i >= ring_tail_q[c] && pwdata_i <= head_q[c] :
-        pwdata_i >= ring_tail_q[c] || pwdata_i <= head_q[c];
+        request_wdata_q >= ring_tail_q[c] && request_wdata_q <= head_q[c] :
+        request_wdata_q >= ring_tail_q[c] || request_wdata_q <= head_q[c];
   end
 
   always_comb begin
@@ -326,9 +355,9 @@ module ctr_regs
   end
 
   // Check a set command against the owner table and the client's own sets
-  assign command_op = set_op_e'(pwdata_i[1:0]);
-  assign command_set = pwdata_i[5:4];
-  assign command_channel = pwdata_i[12:8];
+  assign command_op = set_op_e'(request_wdata_q[1:0]);
+  assign command_set = request_wdata_q[5:4];
+  assign command_channel = request_wdata_q[12:8];
   assign command_status = set_status_i[{client, command_set}];
   assign command_owned = command_channel < channel_t'(NUM_CHANNELS) &&
       owner_q[command_channel] == client;
@@ -382,7 +411,7 @@ module ctr_regs
         end
         MGMT_CARRIER_FREQ: begin
           hit = 1'b1;
-          value_ok = pwdata_i >= CARRIER_MIN && pwdata_i <= CARRIER_MAX;
+          value_ok = request_wdata_q >= CARRIER_MIN && request_wdata_q <= CARRIER_MAX;
           read_value = carrier_freq_q;
         end
         MGMT_INPUT_STATUS: begin
@@ -420,19 +449,19 @@ module ctr_regs
         default: begin
           if (offset[11:4] == MGMT_WEIGHT) begin
             hit = 1'b1;
-            value_ok = pwdata_i >= 32'd1 && pwdata_i <= 32'(WEIGHT_MAX);
+            value_ok = request_wdata_q >= 32'd1 && request_wdata_q <= 32'(WEIGHT_MAX);
             read_value = 32'(weight_q[quota_client]);
           end else if (offset[11:4] == MGMT_BUF_QUOTA) begin
             hit = 1'b1;
-            value_ok = pwdata_i <= 32'(BUF_QUOTA_TOTAL) &&
-                (pwdata_i == '0 || pwdata_i >= 32'(BUF_QUOTA_MIN)) &&
-                buf_quota_sum - 9'(buf_quota_q[quota_client]) + 9'(pwdata_i[6:0]) <=
+            value_ok = request_wdata_q <= 32'(BUF_QUOTA_TOTAL) &&
+                (request_wdata_q == '0 || request_wdata_q >= 32'(BUF_QUOTA_MIN)) &&
+                buf_quota_sum - 9'(buf_quota_q[quota_client]) + 9'(request_wdata_q[6:0]) <=
                 9'(BUF_QUOTA_TOTAL);
             read_value = 32'(buf_quota_q[quota_client]);
           end else if (offset[11:4] == MGMT_SLOT_QUOTA) begin
             hit = 1'b1;
-            value_ok = pwdata_i <= 32'(SLOT_QUOTA_TOTAL) &&
-                slot_quota_sum - 5'(slot_quota_q[quota_client]) + 5'(pwdata_i[3:0]) <=
+            value_ok = request_wdata_q <= 32'(SLOT_QUOTA_TOTAL) &&
+                slot_quota_sum - 5'(slot_quota_q[quota_client]) + 5'(request_wdata_q[3:0]) <=
                 5'(SLOT_QUOTA_TOTAL);
             read_value = 32'(slot_quota_q[quota_client]);
           end else if (offset[11:4] == MGMT_BUF_IN_USE) begin
@@ -452,7 +481,7 @@ module ctr_regs
               end
               RING_SIZE: begin
                 value_ok = ring_status_i[ring_client].idle &&
-                    pwdata_i >= 32'(RING_SIZE_LOG2_MIN) && pwdata_i <= 32'(RING_SIZE_LOG2_MAX);
+                    request_wdata_q >= 32'(RING_SIZE_LOG2_MIN) && request_wdata_q <= 32'(RING_SIZE_LOG2_MAX);
                 read_value = 32'(ring_q[ring_client].size_log2);
               end
               RING_STATE: begin
@@ -483,7 +512,7 @@ module ctr_regs
         end
         CLIENT_RING_CTRL: begin
           hit = 1'b1;
-          value_ok = !pwdata_i[0] || ring_q[client].enable || ring_status_i[client].idle;
+          value_ok = !request_wdata_q[0] || ring_q[client].enable || ring_status_i[client].idle;
           read_value = 32'(ring_q[client].enable);
         end
         CLIENT_RING_STATUS: begin
@@ -575,22 +604,22 @@ module ctr_regs
             read_value = chan_rdata[chan_index];
             unique case (chan_reg)
               CHAN_FORMAT: begin
-                value_ok = pwdata_i[6:0] >= 7'(PREAMBLE_MIN) &&
-                    pwdata_i[6:0] <= 7'(PREAMBLE_MAX) &&
-                    pwdata_i[16:8] >= 9'(DECIM_MIN) && pwdata_i[16:8] <= 9'(DECIM_MAX) &&
-                    pwdata_i[30:24] >= 7'(MIN_OFFSETS) && pwdata_i[30:24] <= 7'(MAX_OFFSETS);
+                value_ok = request_wdata_q[6:0] >= 7'(PREAMBLE_MIN) &&
+                    request_wdata_q[6:0] <= 7'(PREAMBLE_MAX) &&
+                    request_wdata_q[16:8] >= 9'(DECIM_MIN) && request_wdata_q[16:8] <= 9'(DECIM_MAX) &&
+                    request_wdata_q[30:24] >= 7'(MIN_OFFSETS) && request_wdata_q[30:24] <= 7'(MAX_OFFSETS);
               end
               CHAN_PERIOD: begin
-                value_ok = pwdata_i >= 32'(PERIOD_MIN);
+                value_ok = request_wdata_q >= 32'(PERIOD_MIN);
               end
               CHAN_ACQ: begin
-                value_ok = pwdata_i[2:0] >= 3'd1 &&
-                    pwdata_i[2:0] <= 3'(COMBINE_EN ? MAX_BURSTS : 1) &&
-                    pwdata_i[12:8] >= 5'd1 && pwdata_i[12:8] <= 5'(MAX_HYPOTHESES) &&
-                    pwdata_i[18:16] <= 3'(MAX_VERIFY);
+                value_ok = request_wdata_q[2:0] >= 3'd1 &&
+                    request_wdata_q[2:0] <= 3'(COMBINE_EN ? MAX_BURSTS : 1) &&
+                    request_wdata_q[12:8] >= 5'd1 && request_wdata_q[12:8] <= 5'(MAX_HYPOTHESES) &&
+                    request_wdata_q[18:16] <= 3'(MAX_VERIFY);
               end
               CHAN_LOCK: begin
-                value_ok = pwdata_i[19:16] != 4'd0;
+                value_ok = request_wdata_q[19:16] != 4'd0;
               end
               default: ;
             endcase
@@ -612,16 +641,16 @@ module ctr_regs
   // bits are left unused.
   // verilator lint_off UNUSEDSIGNAL
   logic [2:0] protection;
-  assign protection = pprot_i;
+  assign protection = request_prot_q;
   // verilator lint_on UNUSEDSIGNAL
 
   assign refused = !hit || (mgmt_page && !protection[0]) ||
-      (pwrite_i && (pstrb_i != 4'b1111 || read_only || !value_ok));
-  assign accepted_read = decode_cycle && !pwrite_i && !refused;
+      (request_write_q && (request_strb_q != 4'b1111 || read_only || !value_ok));
+  assign accepted_read = decode_cycle && !request_write_q && !refused;
 
   // Take read side effects from the short decode of a read that is never
   // refused, to keep the refusal logic off these enables
-  assign plain_read = decode_cycle && !pwrite_i && (client_page || protection[0]);
+  assign plain_read = decode_cycle && !request_write_q && (client_page || protection[0]);
 
   // Hold the decoded access
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -641,7 +670,7 @@ module ctr_regs
       ready_q <= decode_cycle;
       read_data_q <= accepted_read ? read_value : '0;
       if (decode_cycle) begin
-        held_write_q <= pwrite_i && !refused;
+        held_write_q <= request_write_q && !refused;
         held_refused_q <= refused;
         held_mgmt_q <= mgmt_page;
         held_client_page_q <= client_page;
@@ -663,7 +692,7 @@ module ctr_regs
   // checked in the cycle of the write itself. The tail range was compared in
   // the first cycle and is applied here to keep it off the refusal path. Each
   // late check holds back only the register it guards.
-  assign buf_quota_short = {1'b0, pwdata_i[6:0]} <
+  assign buf_quota_short = {1'b0, request_wdata_q[6:0]} <
       8'(buf_in_use_i[held_quota_client]) + 8'(quota_hold_i[held_quota_client]);
   assign owner_busy = held_owner_index < 5'(NUM_CHANNELS) && chan_busy_i[held_owner_index];
   assign tail_overrun = !tail_in_range_q[held_client_q];
@@ -689,28 +718,28 @@ module ctr_regs
       ring_size_q <= '{default: 5'(RING_SIZE_LOG2_MIN)};
     end else if (commit && held_mgmt_q) begin
       if (held_offset_q == MGMT_CARRIER_FREQ) begin
-        carrier_freq_q <= pwdata_i;
+        carrier_freq_q <= request_wdata_q;
       end
       if (held_offset_q[11:4] == MGMT_WEIGHT) begin
-        weight_q[held_quota_client] <= pwdata_i[3:0];
+        weight_q[held_quota_client] <= request_wdata_q[3:0];
       end
       if (held_offset_q[11:4] == MGMT_BUF_QUOTA && !buf_quota_short) begin
-        buf_quota_q[held_quota_client] <= pwdata_i[6:0];
+        buf_quota_q[held_quota_client] <= request_wdata_q[6:0];
       end
       if (held_offset_q[11:4] == MGMT_SLOT_QUOTA) begin
-        slot_quota_q[held_quota_client] <= pwdata_i[3:0];
+        slot_quota_q[held_quota_client] <= request_wdata_q[3:0];
       end
       if (held_offset_q[11:6] == MGMT_RING && held_offset_q[3:2] == RING_BASE_LO) begin
-        ring_base_q[held_ring_client][31:5] <= pwdata_i[31:5];
+        ring_base_q[held_ring_client][31:5] <= request_wdata_q[31:5];
       end
       if (held_offset_q[11:6] == MGMT_RING && held_offset_q[3:2] == RING_BASE_HI) begin
-        ring_base_q[held_ring_client][AXI_ADDR_W-1:32] <= pwdata_i[AXI_ADDR_W-33:0];
+        ring_base_q[held_ring_client][AXI_ADDR_W-1:32] <= request_wdata_q[AXI_ADDR_W-33:0];
       end
       if (held_offset_q[11:6] == MGMT_RING && held_offset_q[3:2] == RING_SIZE) begin
-        ring_size_q[held_ring_client] <= pwdata_i[4:0];
+        ring_size_q[held_ring_client] <= request_wdata_q[4:0];
       end
       if (held_offset_q[11:7] == MGMT_OWNER && !owner_busy) begin
-        owner_q[held_owner_index] <= pwdata_i[1:0];
+        owner_q[held_owner_index] <= request_wdata_q[1:0];
       end
     end
   end
@@ -725,22 +754,22 @@ module ctr_regs
       set_rate_q <= '0;
     end else if (commit && held_client_page_q) begin
       if (held_offset_q == CLIENT_RING_TAIL && !tail_overrun) begin
-        ring_tail_q[held_client_q] <= pwdata_i;
+        ring_tail_q[held_client_q] <= request_wdata_q;
       end
       if (held_offset_q == CLIENT_RING_CTRL) begin
-        ring_enable_q[held_client_q] <= pwdata_i[0];
-        if (pwdata_i[0] && !ring_enable_q[held_client_q]) begin
+        ring_enable_q[held_client_q] <= request_wdata_q[0];
+        if (request_wdata_q[0] && !ring_enable_q[held_client_q]) begin
           ring_tail_q[held_client_q] <= '0;
         end
       end
       if (held_offset_q == CLIENT_IRQ_THRESHOLD) begin
-        ring_threshold_q[held_client_q] <= pwdata_i;
+        ring_threshold_q[held_client_q] <= request_wdata_q;
       end
       if (held_offset_q == CLIENT_IRQ_TIMEOUT) begin
-        timeout_q[held_client_q] <= pwdata_i;
+        timeout_q[held_client_q] <= request_wdata_q;
       end
       if (held_offset_q == CLIENT_SET_RATE) begin
-        set_rate_q[held_client_q] <= pwdata_i;
+        set_rate_q[held_client_q] <= request_wdata_q;
       end
     end
   end
@@ -778,7 +807,7 @@ module ctr_regs
     end else begin
       input_status_q <= input_stall_i ||
           (input_status_q && !(commit && held_mgmt_q && held_offset_q == MGMT_INPUT_STATUS &&
-                               pwdata_i[0]));
+                               request_wdata_q[0]));
     end
   end
 
@@ -817,7 +846,7 @@ module ctr_regs
         .write_i      (chan_write[n]),
         .write_index_i(held_offset_q[5:2]),
         .read_index_i (chan_reg),
-        .wdata_i      (pwdata_i),
+        .wdata_i      (request_wdata_q),
         .rdata_o      (chan_rdata[n]),
         .busy_i       (chan_busy_i[n]),
         .epoch_i      (cfg_epoch_valid_i && cfg_epoch_channel_i == channel_t'(n)),
@@ -871,7 +900,7 @@ module ctr_regs
         .lock_lost_i       (lock_lost),
         .clear_i           (clear),
         .irq_enable_write_i(enable_write),
-        .wdata_i           (pwdata_i[CLIENT_IRQ_W-1:0]),
+        .wdata_i           (request_wdata_q[CLIENT_IRQ_W-1:0]),
         .irq_status_o      (client_status[c]),
         .irq_enable_o      (client_enable[c]),
         .irq_o             (irq_client_o[c])
@@ -891,7 +920,7 @@ module ctr_regs
       .event_i       (mgmt_events),
       .clear_i       (mgmt_clear),
       .enable_write_i(mgmt_enable_write),
-      .wdata_i       (pwdata_i[MGMT_IRQ_W-1:0]),
+      .wdata_i       (request_wdata_q[MGMT_IRQ_W-1:0]),
       .status_o      (mgmt_status),
       .enable_o      (mgmt_enable),
       .irq_o         (irq_mgmt_o)
