@@ -304,6 +304,22 @@ module ctr_regs
     assign chan_enabled[n] = chan_cfg_o[n].enable;
   end
 
+  // Pad the channel tables to every channel code
+  // The decode reads them only for channels below NUM_CHANNELS, but the
+  // padding keeps every read in range without a compare on the read path.
+  localparam int unsigned CHANNEL_CODES = 1 << $bits(channel_t);
+  client_t [CHANNEL_CODES-1:0]       owner_view;
+  logic    [CHANNEL_CODES-1:0]       enabled_view;
+  logic    [CHANNEL_CODES-1:0][31:0] rdata_view;
+  decim_t  [CHANNEL_CODES-1:0]       decim_view;
+
+  assign owner_view   = $bits(owner_view)'(owner_q);
+  assign enabled_view = $bits(enabled_view)'(chan_enabled);
+  assign rdata_view   = $bits(rdata_view)'(chan_rdata);
+  for (genvar n = 0; n < CHANNEL_CODES; n++) begin : g_decim_view
+    assign decim_view[n] = n < NUM_CHANNELS ? chan_cfg_o[n%NUM_CHANNELS].corr.decim : '0;
+  end
+
   // Add up the quotas
   always_comb begin
     buf_quota_sum  = '0;
@@ -379,7 +395,7 @@ module ctr_regs
       end
       SET_OP_SEARCH: begin
         command_ok = command_owned && command_status.state == SET_HELD &&
-            chan_cfg_o[command_channel].corr.decim == command_status.decim &&
+            decim_view[command_channel] == command_status.decim &&
             !search_full_i[client];
       end
       SET_OP_RELEASE: begin
@@ -492,8 +508,8 @@ module ctr_regs
             endcase
           end else if (offset[11:7] == MGMT_OWNER && owner_index < 5'(NUM_CHANNELS)) begin
             hit = 1'b1;
-            value_ok = !chan_enabled[owner_index];
-            read_value = 32'(owner_q[owner_index]);
+            value_ok = !enabled_view[owner_index];
+            read_value = 32'(owner_view[owner_index]);
           end
         end
       endcase
@@ -599,9 +615,9 @@ module ctr_regs
               read_value = acq_q[client].peaks[peak_index].value;
             end
           end else if (chan_window) begin
-            hit = owner_q[chan_index] == client;
+            hit = owner_view[chan_index] == client;
             read_only = chan_reg == CHAN_STATUS;
-            read_value = chan_rdata[chan_index];
+            read_value = rdata_view[chan_index];
             unique case (chan_reg)
               CHAN_FORMAT: begin
                 value_ok = request_wdata_q[6:0] >= 7'(PREAMBLE_MIN) &&
@@ -882,7 +898,7 @@ module ctr_regs
                                     held_offset_q == CLIENT_RING_CTRL ||
                                     held_offset_q == CLIENT_IRQ_TIMEOUT);
     assign acq_result = acq_report_valid_i && acq_report_i.client == client_t'(c);
-    assign lock_lost = lock_lost_valid_i && owner_q[lock_lost_channel_i] == client_t'(c);
+    assign lock_lost = lock_lost_valid_i && owner_view[lock_lost_channel_i] == client_t'(c);
     assign clear = page_write && held_offset_q == CLIENT_IRQ_STATUS;
     assign enable_write = page_write && held_offset_q == CLIENT_IRQ_ENABLE;
 
