@@ -300,6 +300,7 @@ module ctr_scoreboard
     int unsigned index;
     record_words_t words;
     record_words_t mask;
+    logic [AXI_DATA_W-1:0] field[RECORD_BEATS];
     expected_t entry;
     int unsigned total;
 
@@ -322,11 +323,12 @@ module ctr_scoreboard
             kind,
             client,
             index,
-            words[0],
-            words[1],
-            words[2],
-            words[3]
+            field[0],
+            field[1],
+            field[2],
+            field[3]
         );
+        for (int w = 0; w < RECORD_BEATS; w++) words[w] = field[w];
         if (count == 7 && client < NUM_CLIENTS) begin
           entry.index = index;
           entry.words = words;
@@ -337,7 +339,8 @@ module ctr_scoreboard
           check(1'b0, $sformatf("bad line in %s: %s", path, line));
         end
       end else if (kind == "MASK") begin
-        count = $sscanf(line, "%s %h %h %h %h", kind, mask[0], mask[1], mask[2], mask[3]);
+        count = $sscanf(line, "%s %h %h %h %h", kind, field[0], field[1], field[2], field[3]);
+        for (int w = 0; w < RECORD_BEATS; w++) mask[w] = field[w];
         if (count != 5) check(1'b0, $sformatf("bad line in %s: %s", path, line));
       end else if (kind == "HEAD") begin
         count = $sscanf(line, "%s %d %d", kind, client, index);

@@ -11,8 +11,8 @@ module ctr_tb
   localparam int unsigned RESET_CYCLES = 16;
   localparam longint unsigned DEFAULT_TIMEOUT = 64'd40_000_000;
 
-  // Burst period of directed tests, in input samples
-  localparam int unsigned DEFAULT_PERIOD = 24576;
+  // Burst period of directed tests, in input samples (PERIOD_MIN)
+  localparam int unsigned DEFAULT_PERIOD = 32768;
 
   logic                              clk_i;
   logic                              rst_ni;
@@ -285,7 +285,15 @@ module ctr_tb
     count = {16'h0, high[15:0], low};
   endtask
 
+  // Present sample count for the probes
+  always @(posedge clk_i) begin
+    sample_now = u_source.accepted;
+  end
+
   `include "ctr_tests.sv"
+  `include "ctr_sched_tests.sv"
+  `include "ctr_irq_tests.sv"
+  `include "ctr_load_test.sv"
 
   // One line of a case script
   typedef struct {

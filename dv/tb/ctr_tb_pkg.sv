@@ -33,8 +33,10 @@ package ctr_tb_pkg;
 
   // Client interrupt bits
   localparam int unsigned IRQ_OCCUPANCY = 0;
+  localparam int unsigned IRQ_TIMEOUT = 1;
   localparam int unsigned IRQ_DROP = 2;
   localparam int unsigned IRQ_BUS_ERROR = 3;
+  localparam int unsigned IRQ_ACQ_RESULT = 4;
   localparam int unsigned IRQ_LOCK_LOST = 5;
 
   // Client ring status bits
@@ -187,5 +189,38 @@ package ctr_tb_pkg;
   function automatic record_t unpack_record(input record_words_t words);
     return record_t'(words);
   endfunction
+
+  // Engine jobs and results seen by the acquisition probe, with the input
+  // sample count at the handshake
+  typedef struct {
+    acq_job_t        job;
+    longint unsigned sample;
+  } engine_job_seen_t;
+
+  typedef struct {
+    acq_result_t     result;
+    longint unsigned sample;
+  } engine_result_seen_t;
+
+  engine_job_seen_t    engine_jobs    [$];
+  engine_result_seen_t engine_results [$];
+  longint unsigned     sample_now = 0;
+  bit                  probe_bound = 1'b0;
+
+  // Retained-set command words
+  localparam int unsigned SET_OP_RETAIN = 1;
+  localparam int unsigned SET_OP_SEARCH = 2;
+  localparam int unsigned SET_OP_RELEASE = 3;
+
+  function automatic apb_data_t set_cmd_word(input int unsigned operation, input int unsigned set,
+                                             input int unsigned channel);
+    return apb_data_t'((channel << 8) | (set << 4) | operation);
+  endfunction
+
+  // Set states in SET_STATUS[1:0]
+  localparam int unsigned SET_FREE = 0;
+  localparam int unsigned SET_ARMED = 1;
+  localparam int unsigned SET_HELD = 2;
+  localparam int unsigned SET_RELEASING = 3;
 
 endpackage

@@ -3,7 +3,7 @@
 // Channel settings of the directed tests
 localparam int unsigned TEST_PREAMBLE_LEN = 32;
 localparam int unsigned TEST_DECIM = 64;
-localparam int unsigned TEST_OFFSETS = 8;
+localparam int unsigned TEST_OFFSETS = 16;
 localparam logic [31:0] TEST_PREAMBLE = 32'h1ACF_FC1D;
 localparam longint unsigned START_LEAD = 12288;
 localparam longint unsigned STOP_MARGIN = 1024;
@@ -212,10 +212,10 @@ task automatic test_regs_access();
   end
   read_value(chan_addr(0, 4, CHAN_PERIOD), neighbour_before[0]);
   read_value(chan_addr(0, 6, CHAN_PERIOD), neighbour_before[1]);
-  u_apb.write(chan_addr(0, 5, CHAN_PERIOD), 32'd30000);
-  u_apb.read_expect(chan_addr(0, 5, CHAN_PERIOD), 32'd30000);
+  u_apb.write(chan_addr(0, 5, CHAN_PERIOD), 32'd33000);
+  u_apb.read_expect(chan_addr(0, 5, CHAN_PERIOD), 32'd33000);
   u_apb.write_error(chan_addr(1, 5, CHAN_PERIOD), 32'd40000);
-  u_apb.read_expect(chan_addr(0, 5, CHAN_PERIOD), 32'd30000);
+  u_apb.read_expect(chan_addr(0, 5, CHAN_PERIOD), 32'd33000);
   u_apb.write(owner_addr(5), 32'd1, PROT_PRIV);
   u_apb.read_expect(owner_addr(5), 32'd1, '1, PROT_PRIV);
   u_apb.read_error(chan_addr(0, 5, CHAN_PERIOD));
@@ -357,18 +357,18 @@ task automatic test_regs_access();
   u_apb.read_expect(client_addr(0, RING_TAIL), 32'd0);
 
   note("channel values out of range");
-  u_apb.write(chan_addr(0, 9, CHAN_FORMAT), format_word(32, 64, 8));
-  u_apb.write_error(chan_addr(0, 9, CHAN_FORMAT), format_word(31, 64, 8));
-  u_apb.write_error(chan_addr(0, 9, CHAN_FORMAT), format_word(65, 64, 8));
-  u_apb.write_error(chan_addr(0, 9, CHAN_FORMAT), format_word(32, 63, 8));
-  u_apb.write_error(chan_addr(0, 9, CHAN_FORMAT), format_word(32, 257, 8));
+  u_apb.write(chan_addr(0, 9, CHAN_FORMAT), format_word(32, 64, 16));
+  u_apb.write_error(chan_addr(0, 9, CHAN_FORMAT), format_word(31, 64, 16));
+  u_apb.write_error(chan_addr(0, 9, CHAN_FORMAT), format_word(65, 64, 16));
+  u_apb.write_error(chan_addr(0, 9, CHAN_FORMAT), format_word(32, 63, 16));
+  u_apb.write_error(chan_addr(0, 9, CHAN_FORMAT), format_word(32, 257, 16));
   u_apb.write_error(chan_addr(0, 9, CHAN_FORMAT), format_word(32, 64, 2));
   u_apb.write_error(chan_addr(0, 9, CHAN_FORMAT), format_word(32, 64, 65));
-  u_apb.read_expect(chan_addr(0, 9, CHAN_FORMAT), format_word(32, 64, 8));
+  u_apb.read_expect(chan_addr(0, 9, CHAN_FORMAT), format_word(32, 64, 16));
   u_apb.write(chan_addr(0, 9, CHAN_FORMAT), format_word(64, 256, 64));
   u_apb.read_expect(chan_addr(0, 9, CHAN_FORMAT), format_word(64, 256, 64));
-  u_apb.write(chan_addr(0, 9, CHAN_FORMAT), format_word(32, 64, 3));
-  u_apb.read_expect(chan_addr(0, 9, CHAN_FORMAT), format_word(32, 64, 3));
+  u_apb.write(chan_addr(0, 9, CHAN_FORMAT), format_word(32, 64, MIN_OFFSETS));
+  u_apb.read_expect(chan_addr(0, 9, CHAN_FORMAT), format_word(32, 64, MIN_OFFSETS));
   u_apb.write(chan_addr(0, 9, CHAN_LOCK), lock_word(32'h2800, 15));
   u_apb.write_error(chan_addr(0, 9, CHAN_LOCK), lock_word(32'h2800, 0));
   u_apb.read_expect(chan_addr(0, 9, CHAN_LOCK), lock_word(32'h2800, 15));
@@ -1134,6 +1134,6 @@ task automatic run_test(input string name);
     "pps_latch": test_pps_latch();
     "irq_set_clear": test_irq_set_clear();
     "irq_threshold": test_irq_threshold();
-    default: check(1'b0, $sformatf("unknown test %s", name));
+    default: run_more_tests(name);
   endcase
 endtask
