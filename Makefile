@@ -16,7 +16,7 @@ PARAMS_reduced := COMBINE_EN=0 CARRIER_PHASE_EN=0
 TEST_LISTS := dv/tests/unit.txt dv/tests/tests.txt
 ONLY ?=
 
-.PHONY: all ci lint elab test test-model test-sim accuracy detection fairness mutants coverage formal clean \
+.PHONY: all ci lint elab test test-model test-sim accuracy detection fairness load mutants coverage formal clean \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -73,6 +73,15 @@ FAIRNESS_WEIGHTS ?= 1:1:1:1 1:2:3:4 1:8:8:8
 fairness:
 	$(PYTHON) dv/unit/scheduler/run_fairness.py --sim "$(SIM_RUN)" --out $(BUILD)/fairness \
 	  --windows $(FAIRNESS_WINDOWS) $(FAIRNESS_WEIGHTS)
+
+# Engine shares, records and combine latency of the whole block under
+# acquisition load (T3, T4), outside CI
+LOAD_WINDOWS ?= 2
+LOAD_WINDOW_SAMPLES ?= 2812500
+LOAD_WEIGHTS ?= 1:1:1:1 1:2:3:4
+load:
+	$(PYTHON) dv/scripts/run_load.py --sim "$(SIM_RUN)" --out $(BUILD)/load \
+	  --windows $(LOAD_WINDOWS) --window-samples $(LOAD_WINDOW_SAMPLES) $(LOAD_WEIGHTS)
 
 # Deliberate one-line faults, each run against its listed test
 mutants:

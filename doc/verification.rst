@@ -83,7 +83,8 @@ below. ``tools/tools.mk`` holds the simulator command.
      - Plays the case in ``DIR`` (``samples.hex``, ``script.txt``,
        ``expected.txt``)
    * - ``+PERIOD=N``
-     - Burst period of the directed tests in input samples, 24,576 by default
+     - Burst period of the directed tests in input samples, 32,768 (``PERIOD_MIN``)
+       by default
    * - ``+TIMEOUT=N``
      - Cycles before the watchdog ends the run as failed, 40,000,000 by
        default
@@ -149,7 +150,7 @@ Directed tests
 --------------
 
 The directed tests configure channels as warm starts on a noise stream (R =
-64, 32 preamble symbols, 8 offsets, zero centre frequency and rate) with a
+64, 32 preamble symbols, 16 offsets, zero centre frequency and rate) with a
 lock threshold that noise cannot reach, so every window yields a miss record
 and acquisition finds nothing. Windows of channels started together close in
 the same input sample.
@@ -243,6 +244,89 @@ the same input sample.
        20,000 cycles and ready stalls of up to 512 cycles lose no record, and
        every ring holds its records in channel order.
      - The specification's stall bound
+   * - ``regs_limits``
+     - ``FORMAT`` refuses fewer than ``MIN_OFFSETS`` offsets, ``PERIOD``
+       refuses values below ``PERIOD_MIN``, and ``GAIN_RATE`` keeps its
+       shift field.
+     - Register ranges
+   * - ``sched_cold_quota``
+     - Six cold channels of one client with four-burst jobs share a 16-buffer
+       quota and all eight slots. ``BUF_IN_USE`` reaches the quota and never
+       passes it, every channel reports a result within 18 windows, and every
+       window yields an acquiring record on the predicted grid.
+     - A cold start that fills the quota with partial jobs
+   * - ``sched_moved_job``
+     - Five jobs of client 0 finish together. While the last waits for the
+       engine its channel is disabled and moved to client 1. The engine never
+       takes the job, no result is reported for it to either client, client
+       1 never holds a buffer, and client 0 gets all its buffers back.
+     - A queued job whose channel changes owner
+   * - ``sched_capture_first``
+     - A client keeps eight searches of a held set queued. Its next capture
+       job starts on the engine before any search queued after it, and its
+       result comes back within four job times of its last close.
+     - A capture job behind its own client's searches
+   * - ``sched_set_fences``
+     - ``SET_CMD`` is refused, and changes no set, buffer count or result,
+       for another client's channel, a channel from 24 up, operation 0, a
+       set that is not free or not held, a second arm of one channel, a
+       channel whose active R differs from the set's, and a release of a
+       set with a search queued. An armed set releases at once, and a held
+       set returns its buffers to its own client.
+     - Retained-set fences
+   * - ``irq_timeout``, ``irq_drop``, ``irq_bus_error``, ``irq_acq_result``,
+       ``irq_lock_loss``, ``irq_pps``
+     - Each cause sets its status bit with the enable off and leaves the line
+       low, raises the line when enabled and clears by write-1. The test then
+       clears the bit back to back while the events repeat, shifting the
+       writes by one cycle after each event. Every event must give one pulse,
+       and at least one must meet a clearing write in its own cycle (a pulse
+       as long as the distance between the two writes around it). The timeout
+       test also checks the wait from a ``RING_TAIL`` or ``IRQ_TIMEOUT``
+       write, one event per wait and none with an empty ring.
+     - Status event and clear in one cycle, every interrupt cause
+
+The tests marked with the engine probe add ``dv/tb/ctr_probe.f`` to their
+file lists. It binds ``ctr_acq_probe`` to every instance of
+``ctr_acq_engine`` and logs the jobs and results on the engine's job and
+result ports, which the acquisition chapter specifies, with the sample count
+at the handshake. The probe names no other signal of the design.
+
+Load run
+--------
+
+``make load`` runs outside CI. It plays noise to all 24 channels, six per
+client, each tracked with a lock threshold of 0 dB-Hz and zero loop gains,
+so every window is measured and its grid stays on the programmed period. The
+first channel of each client starts cold with a retained set armed, and its
+first four-burst, 17-hypothesis job fills the set. From then on every client
+keeps eight searches of its set queued, which saturates the engine, and one
+channel per client in turn is taken back to a cold start every 20 ms, so
+capture jobs meet the searches. The run takes one simulation per weight set
+(``LOAD_WEIGHTS``, 1:1:1:1 and 1:2:3:4 by default) in parallel.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Figure
+     - Measured as
+   * - Engine share (T3)
+     - The ``cycles`` of every engine result of the client, over all
+       results, in each window of ``LOAD_WINDOW_SAMPLES`` input samples
+       (2,812,500, 100 ms), against the client's weight over the sum of the
+       weights. The error must stay within 5% of the target.
+   * - Records
+     - No drop and no sequence gap in any ring, and every channel that was
+       never restarted has one record for every window that closed.
+   * - T4
+     - For every capture job, from the ``last_close`` of the job to its
+       engine result. A search reuses the last close of the job that filled
+       its set, so it is not counted. The target is 20 ms.
+
+``build/load/load.txt`` holds the figures of each weight set and the
+simulated cycles per second. A run with a shorter window than 100 ms says
+so in its log and summary.
 
 Reference model cases
 ---------------------

@@ -42,6 +42,7 @@ task automatic test_load();
   apb_data_t drops;
   int unsigned searches_issued[NUM_CLIENTS];
   int unsigned last_note;
+  int unsigned windows_done;
   longint unsigned cycles_start;
 
   // Run settings
@@ -103,7 +104,18 @@ task automatic test_load();
     searches_issued[c] = 0;
   end
   last_note = 0;
+  windows_done = 0;
+  t4_scanned = 0;
   while (u_source.accepted < measure_to) begin
+    // Report each window and each finished capture job as it completes
+    while (windows_done < windows &&
+           u_source.accepted >= measure_from + longint'(windows_done + 1) * window_samples) begin
+      load_window(weights, weight_sum, windows_done, measure_from +
+                  longint'(windows_done) * window_samples, window_samples);
+      windows_done++;
+    end
+    load_t4_scan(measure_from, measure_to);
+
     for (int c = 0; c < NUM_CLIENTS; c++) begin
       int unsigned search_channel;
       search_channel = c * LOAD_CHANNELS_PER_CLIENT + LOAD_CHANNELS_PER_CLIENT - 1;
@@ -151,8 +163,17 @@ task automatic test_load();
   repeat (DRAIN_CYCLES) @(posedge clk_i);
   for (int c = 0; c < NUM_CLIENTS; c++) poll_acq(c);
 
-  load_shares(weights, weight_sum, windows, window_samples, measure_from);
-  load_t4(measure_from, measure_to);
+  while (windows_done < windows) begin
+    load_window(weights, weight_sum, windows_done, measure_from +
+                longint'(windows_done) * window_samples, window_samples);
+    windows_done++;
+  end
+  load_t4_scan(measure_from, measure_to);
+  $display("load: worst share error %.2f%% over %0d windows", 100.0 * share_worst, windows);
+  check(t4_loaded != 0, "no capture job finished under load, so T4 was not measured");
+  $display("load: T4 over %0d capture jobs under load: worst %.3f ms, mean %.3f ms (%0d jobs in all)",
+           t4_loaded, real'(t4_worst) / 28_125.0, t4_loaded == 0 ? 0.0 : real'(t4_sum) / real'(
+           t4_loaded) / 28_125.0, t4_jobs);
   load_records(chan_start, recycled);
   for (int c = 0; c < NUM_CLIENTS; c++) begin
     ring_counts(c, head, drops);
@@ -162,94 +183,85 @@ task automatic test_load();
   $display("load: %0d cycles simulated from the first sample", cycle - cycles_start);
 endtask
 
-// Engine share of each client in each window
-function automatic void load_shares(input int unsigned weights[NUM_CLIENTS],
-                                    input int unsigned weight_sum, input int unsigned windows,
-                                    input longint unsigned window_samples,
-                                    input longint unsigned measure_from);
+// Share and T4 figures gathered as the run goes
+real share_worst = 0.0;
+sample_time_t t4_seen[$];
+int unsigned t4_scanned;
+int unsigned t4_loaded = 0;
+int unsigned t4_jobs = 0;
+longint unsigned t4_worst = 0;
+longint unsigned t4_sum = 0;
+
+// Engine share of each client in one window, by the jobs finished in it
+function automatic void load_window(input int unsigned weights[NUM_CLIENTS],
+                                    input int unsigned weight_sum, input int unsigned window,
+                                    input longint unsigned lo,
+                                    input longint unsigned window_samples);
   longint unsigned busy[NUM_CLIENTS];
   longint unsigned total;
-  longint unsigned lo;
   longint unsigned hi;
   real share;
   real target;
   real error;
-  real worst;
 
-  worst = 0.0;
-  for (int w = 0; w < windows; w++) begin
-    lo = measure_from + longint'(w) * window_samples;
-    hi = lo + window_samples;
-    total = 0;
-    for (int c = 0; c < NUM_CLIENTS; c++) busy[c] = 0;
-    foreach (engine_results[k]) begin
-      if (engine_results[k].sample >= lo && engine_results[k].sample < hi) begin
-        busy[engine_results[k].result.job.client] += longint'(engine_results[k].result.cycles);
-      end
-    end
-    foreach (busy[c]) total += busy[c];
-    $display("load: window %0d samples %0d to %0d, engine busy %0d of %0d cycles (%.2f%%)", w, lo,
-             hi, total, (hi - lo) * CYCLES_PER_SAMPLE,
-             100.0 * real'(total) / real'((hi - lo) * CYCLES_PER_SAMPLE));
-    for (int c = 0; c < NUM_CLIENTS; c++) begin
-      share  = total == 0 ? 0.0 : real'(busy[c]) / real'(total);
-      target = real'(weights[c]) / real'(weight_sum);
-      error  = (share - target) / target;
-      if ((error < 0 ? -error : error) > worst) worst = error < 0 ? -error : error;
-      $display("load: window %0d client %0d cycles %0d share %.4f target %.4f error %.2f%%", w, c,
-               busy[c], share, target, 100.0 * error);
-      check((error < 0 ? -error : error) <= 0.05, $sformatf(
-            "window %0d client %0d share %.4f, target %.4f", w, c, share, target));
+  hi = lo + window_samples;
+  total = 0;
+  for (int c = 0; c < NUM_CLIENTS; c++) busy[c] = 0;
+  foreach (engine_results[k]) begin
+    if (engine_results[k].sample >= lo && engine_results[k].sample < hi) begin
+      busy[engine_results[k].result.job.client] += longint'(engine_results[k].result.cycles);
     end
   end
-  $display("load: worst share error %.2f%% over %0d windows", 100.0 * worst, windows);
+  foreach (busy[c]) total += busy[c];
+  $display("load: window %0d samples %0d to %0d, engine busy %0d of %0d cycles (%.2f%%)", window,
+           lo, hi, total, window_samples * CYCLES_PER_SAMPLE,
+           100.0 * real'(total) / real'(window_samples * CYCLES_PER_SAMPLE));
+  for (int c = 0; c < NUM_CLIENTS; c++) begin
+    share  = total == 0 ? 0.0 : real'(busy[c]) / real'(total);
+    target = real'(weights[c]) / real'(weight_sum);
+    error  = (share - target) / target;
+    if ((error < 0 ? -error : error) > share_worst) share_worst = error < 0 ? -error : error;
+    $display("load: window %0d client %0d cycles %0d share %.4f target %.4f error %.2f%%", window,
+             c, busy[c], share, target, 100.0 * error);
+    check((error < 0 ? -error : error) <= 0.05, $sformatf(
+          "window %0d client %0d share %.4f, target %.4f", window, c, share, target));
+  end
 endfunction
 
-// Time from the last burst's close to the result, for every capture job
-function automatic void load_t4(input longint unsigned measure_from,
-                                input longint unsigned measure_to);
-  sample_time_t seen_close[$];
+// Time from the last burst's close to the engine result, for every capture
+// job. Searches repeat the last close of the job that filled their set.
+function automatic void load_t4_scan(input longint unsigned measure_from,
+                                     input longint unsigned measure_to);
   longint unsigned wait_samples;
-  longint unsigned worst;
-  longint unsigned sum;
-  int unsigned jobs;
-  int unsigned loaded;
   bit repeated;
+  bit loaded;
 
-  worst = 0;
-  sum = 0;
-  jobs = 0;
-  loaded = 0;
-  foreach (engine_results[k]) begin
+  while (t4_scanned < engine_results.size()) begin
+    engine_result_seen_t seen;
+    seen = engine_results[t4_scanned];
+    t4_scanned++;
     repeated = 1'b0;
-    foreach (seen_close[j]) begin
-      if (seen_close[j] == engine_results[k].result.job.last_close) repeated = 1'b1;
+    foreach (t4_seen[j]) begin
+      if (t4_seen[j] == seen.result.job.last_close) repeated = 1'b1;
     end
     if (repeated) continue;
-    seen_close.push_back(engine_results[k].result.job.last_close);
-    wait_samples = engine_results[k].sample - longint'(engine_results[k].result.job.last_close);
-    $display(
-        "load: capture job of client %0d channel %0d, %0d bursts, %0d hypotheses: last close %0d, result %0d, T4 %.3f ms%s",
-        engine_results[k].result.job.client, engine_results[k].result.job.channel,
-        engine_results[k].result.job.bursts, engine_results[k].result.job.hypotheses,
-        engine_results[k].result.job.last_close, engine_results[k].sample,
-        real'(wait_samples) / 28_125.0,
-        engine_results[k].sample >= measure_from && engine_results[k].sample < measure_to ?
-            " (under load)" : "");
+    t4_seen.push_back(seen.result.job.last_close);
+    wait_samples = seen.sample - longint'(seen.result.job.last_close);
+    loaded = seen.sample >= measure_from && seen.sample < measure_to;
+    $display("load: capture job of client %0d channel %0d, %0d bursts, %0d hypotheses, last close %0d, result %0d, T4 %.3f ms%s",
+             seen.result.job.client, seen.result.job.channel, seen.result.job.bursts,
+             seen.result.job.hypotheses, seen.result.job.last_close, seen.sample,
+             real'(wait_samples) / 28_125.0, loaded ? " under load" : "");
     check(wait_samples <= T4_LIMIT, $sformatf(
           "T4 of %.3f ms for the job of channel %0d", real'(wait_samples) / 28_125.0,
-          engine_results[k].result.job.channel));
-    if (engine_results[k].sample >= measure_from && engine_results[k].sample < measure_to) begin
-      loaded++;
-      sum += wait_samples;
-      if (wait_samples > worst) worst = wait_samples;
+          seen.result.job.channel));
+    if (loaded) begin
+      t4_loaded++;
+      t4_sum += wait_samples;
+      if (wait_samples > t4_worst) t4_worst = wait_samples;
     end
-    jobs++;
+    t4_jobs++;
   end
-  check(loaded != 0, "no capture job finished under load, so T4 was not measured");
-  $display("load: T4 over %0d capture jobs under load: worst %.3f ms, mean %.3f ms (%0d jobs in all)",
-           loaded, real'(worst) / 28_125.0, loaded == 0 ? 0.0 : real'(sum) / real'(loaded) /
-           28_125.0, jobs);
 endfunction
 
 // Every window of every channel yields its record, in order

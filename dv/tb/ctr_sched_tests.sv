@@ -113,11 +113,15 @@ task automatic wait_set_state(input int unsigned client, input int unsigned set,
                               output apb_data_t status);
   apb_addr_t addr;
   addr = client_addr(client, apb_addr_t'(32'(SET_STATUS) + 4 * set));
-  forever begin
+  for (int polls = 1;; polls++) begin
     read_value(addr, status);
     if (int'(status[1:0]) == state || u_source.accepted >= limit) break;
     poll_acq(client);
     repeat (ACQ_POLL_CYCLES) @(posedge clk_i);
+    if (polls % 64 == 0) begin
+      note($sformatf("sample %0d, client %0d set %0d state %0d", u_source.accepted, client, set,
+                     status[1:0]));
+    end
   end
   check(int'(status[1:0]) == state, $sformatf(
         "client %0d set %0d in state %0d by sample %0d, state %0d expected",
