@@ -137,6 +137,10 @@ task automatic test_load();
         next_cycle[c] += cycle_samples;
         u_apb.write(chan_addr(c, channel, CHAN_CTRL), 32'h0);
         wait_channel_idle(c, channel, 64'd2_000_000);
+
+        // Let the aborted window's record reach the ring before the
+        // sequence numbers restart
+        repeat (4096) @(posedge clk_i);
         first = u_source.accepted + START_LEAD;
         u_apb.write(chan_addr(c, channel, CHAN_START_LO), first[31:0]);
         u_apb.write(chan_addr(c, channel, CHAN_START_HI), apb_data_t'(first[47:32]));
