@@ -293,6 +293,9 @@ task automatic test_irq_lock_loss();
     hammer_until(IRQ_LOCK_LOST, PROT_USER, k, start + 2 * period);
   end
   hammer_stop("loss of lock", CHANNELS - 1);
+
+  // The specification gives no cycle for the STATUS update, so read it well after
+  repeat (64 * CYCLES_PER_SAMPLE) @(posedge clk_i);
   for (int k = 0; k < CHANNELS; k++) begin
     read_value(chan_addr(CLIENT, 8 + k, CHAN_STATUS), status);
     check(status[1:0] == LOCK_ACQUIRING, $sformatf("channel %0d lock state %0d", 8 + k, status[1:0]

@@ -7,6 +7,15 @@ localparam int unsigned LOAD_OFFSETS = 64;
 localparam int unsigned LOAD_POLL_CYCLES = 2048;
 localparam longint unsigned T4_LIMIT = 562_500;
 
+// Share and T4 figures gathered as the run goes
+real share_worst = 0.0;
+sample_time_t t4_seen[$];
+int unsigned t4_scanned;
+int unsigned t4_loaded = 0;
+int unsigned t4_jobs = 0;
+longint unsigned t4_worst = 0;
+longint unsigned t4_sum = 0;
+
 // Tracked channel on noise: a lock threshold of zero keeps every measured
 // window in lock, and zero gains keep the window grid where it started
 function automatic chan_setup_t load_setup(input bit warm);
@@ -186,15 +195,6 @@ task automatic test_load();
   end
   $display("load: %0d cycles simulated from the first sample", cycle - cycles_start);
 endtask
-
-// Share and T4 figures gathered as the run goes
-real share_worst = 0.0;
-sample_time_t t4_seen[$];
-int unsigned t4_scanned;
-int unsigned t4_loaded = 0;
-int unsigned t4_jobs = 0;
-longint unsigned t4_worst = 0;
-longint unsigned t4_sum = 0;
 
 // Engine share of each client in one window, by the jobs finished in it
 function automatic void load_window(input int unsigned weights[NUM_CLIENTS],
