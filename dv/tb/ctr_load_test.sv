@@ -17,7 +17,9 @@ longint unsigned t4_worst = 0;
 longint unsigned t4_sum = 0;
 
 // Tracked channel on noise: a lock threshold of zero keeps every measured
-// window in lock, and zero gains keep the window grid where it started
+// window in lock, and zero gains keep the window grid where it started. A
+// CFAR factor of 1.0 gives every job peaks, so capture jobs hand off and
+// searches are verified on the correlator.
 function automatic chan_setup_t load_setup(input bit warm);
   return '{
       warm: warm,
@@ -25,6 +27,7 @@ function automatic chan_setup_t load_setup(input bit warm);
       hypotheses: MAX_HYPOTHESES,
       verify: MAX_VERIFY,
       offsets: LOAD_OFFSETS,
+      cfar_threshold: 32'h1000,
       lock_threshold: 0,
       misses: 15,
       gain: 0

@@ -22,6 +22,7 @@ typedef struct {
   int unsigned hypotheses;
   int unsigned verify;
   int unsigned offsets;
+  int unsigned cfar_threshold;
   int unsigned lock_threshold;
   int unsigned misses;
   int unsigned gain;
@@ -34,6 +35,7 @@ function automatic chan_setup_t cold_setup(input int unsigned bursts);
       hypotheses: MAX_HYPOTHESES,
       verify: 0,
       offsets: TEST_OFFSETS,
+      cfar_threshold: 32'hFFFF,
       lock_threshold: UNREACHABLE_CN0,
       misses: 15,
       gain: 32'h0100
@@ -54,7 +56,7 @@ task automatic setup_channel(input int unsigned channel, input int unsigned clie
   u_apb.write(chan_addr(client, channel, CHAN_CENTRE_RATE), 32'h0);
   u_apb.write(chan_addr(client, channel, CHAN_ACQ), acq_word(
               setup.bursts, setup.hypotheses, setup.verify, 1, 3));
-  u_apb.write(chan_addr(client, channel, CHAN_CFAR_THRESHOLD), 32'hFFFF);
+  u_apb.write(chan_addr(client, channel, CHAN_CFAR_THRESHOLD), setup.cfar_threshold);
   u_apb.write(chan_addr(client, channel, CHAN_LOCK), lock_word(
               setup.lock_threshold, setup.misses));
   u_apb.write(chan_addr(client, channel, CHAN_GAIN_TIME), setup.gain);
