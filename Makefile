@@ -16,7 +16,7 @@ PARAMS_reduced := COMBINE_EN=0 CARRIER_PHASE_EN=0
 TEST_LISTS := dv/tests/unit.txt dv/tests/tests.txt
 ONLY ?=
 
-.PHONY: all ci lint elab test test-model test-sim accuracy detection fairness load mutants coverage formal clean \
+.PHONY: all ci lint elab test test-model test-sim accuracy detection fairness load load-verilator mutants coverage formal clean \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -82,6 +82,18 @@ LOAD_WEIGHTS ?= 1:1:1:1 1:2:3:4
 load:
 	$(PYTHON) dv/scripts/run_load.py --sim "$(SIM_RUN)" --out $(BUILD)/load \
 	  --windows $(LOAD_WINDOWS) --window-samples $(LOAD_WINDOW_SAMPLES) $(LOAD_WEIGHTS)
+
+# The same run compiled by Verilator, one weight set at a time on
+# LOAD_THREADS threads, for when the simulator is too slow for 100 ms windows
+LOAD_THREADS ?= 3
+load-verilator:
+	@mkdir -p $(BUILD)/load
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	  --threads $(LOAD_THREADS) --build-jobs $(LOAD_THREADS) --top-module ctr_tb \
+	  -Mdir $(BUILD)/load/obj -f rtl/ctr.f -f dv/tb/ctr_tb.f -f dv/tb/ctr_probe.f dv/tb/ctr_tb.vlt
+	$(PYTHON) dv/scripts/run_load.py --binary $(BUILD)/load/obj/Vctr_tb --parallel 1 \
+	  --out $(BUILD)/load --windows $(LOAD_WINDOWS) --window-samples $(LOAD_WINDOW_SAMPLES) \
+	  $(LOAD_WEIGHTS)
 
 # Deliberate one-line faults, each run against its listed test
 mutants:

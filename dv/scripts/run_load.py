@@ -85,6 +85,7 @@ def main():
     parser.add_argument("--window-samples", type=int, default=2_812_500)
     parser.add_argument("--period", type=int, default=32768)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--parallel", type=int, default=2, help="weight sets run at once")
     parser.add_argument("weights", nargs="+")
     args = parser.parse_args()
 
@@ -109,7 +110,7 @@ def main():
         returncode, rate, seconds = run(command, log_path, label)
         return summarize(label, log_path, returncode, rate, seconds)
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=len(args.weights)) as pool:
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.parallel)) as pool:
         results = list(pool.map(one, args.weights))
     report = "\n".join(text for _, text in results)
     (out / "load.txt").write_text(report + "\n", encoding="utf-8")
