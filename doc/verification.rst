@@ -326,7 +326,11 @@ capture jobs meet the searches. The run takes one simulation per weight set
 
 ``build/load/load.txt`` holds the figures of each weight set and the
 simulated cycles per second. A run with a shorter window than 100 ms says
-so in its log and summary.
+so in its log and summary. A 100 ms window is 45 million cycles, which the
+simulator can take hours to run, so ``make load-verilator`` builds the same
+testbench with Verilator on ``LOAD_THREADS`` threads (3 by default) and runs
+the weight sets one after the other. ``tools/README.rst`` gives the speed of
+each.
 
 Reference model cases
 ---------------------
