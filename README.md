@@ -73,20 +73,35 @@ The test command, which CI runs, is
 make ci
 ```
 
-It runs `make lint` (Verilator `-Wall` and slang on both builds), `make elab`
-(whole-design read for latches, loops, undriven and multiply driven nets on
-both builds), `make test` (reference model self-tests, then every unit and
+It runs `make lint` (Verilator `-Wall` and slang on both builds, and Verible
+formatting of every RTL file with the flags in `rtl/format.flags`), `make
+elab` (whole-design read for latches, loops, undriven and multiply driven
+nets on both builds), the reference model self-tests and `make formal` (the
+proofs in `dv/formal/`) side by side, then `make test-sim` (every unit and
 top-level simulation in `dv/tests/unit.txt` and `dv/tests/tests.txt`, with
-assertions on, directed and random on fixed seeds), `make formal` (the
-proofs in `dv/formal/`) and `make mutants` (each deliberate test fault of
-`dv/mutants/mutants.tsv` applied to a copy and run against its test). Tests
-listed in `dv/tests/known_failures.txt` are reported but do not fail the run.
-Python 3 with NumPy, SciPy and pytest is needed; `.ci/run` installs them. A
-single test runs with `make test-sim ONLY=name`. The top-level tools are
-described in `tools/README.rst`.
+assertions on, directed and random on fixed seeds), `make coverage` and
+`make mutants` (each deliberate test fault of `dv/mutants/mutants.tsv`
+applied to a copy and run against its test). Tests listed in
+`dv/tests/known_failures.txt` are reported but do not fail the run. The
+runners start the longest tests first, from the times recorded in
+`dv/tests/durations.txt` (`make test-sim RECORD=1` records them).
+
+`make coverage` measures line and branch coverage with Verilator and fails
+below 90% of either. In CI it runs every unit test, the directed top-level
+tests and two model cases (`COVERAGE_TOP` in the Makefile), because a model
+case runs six to ten times slower with coverage than in the simulator.
+`make coverage COVERAGE_TOP=.` runs every top-level test. Exclusions and
+their reasons are in `dv/coverage/exclusions.txt`, the cover points in
+`dv/coverage/cover_points.txt`.
+
+Python 3 with NumPy, SciPy and pytest, Verilator, slang and Verible are
+needed; `.ci/run` installs the Python packages, and Verible where it is
+missing. A single test runs with `make test-sim ONLY=name`. The top-level
+tools are described in `tools/README.rst`.
 
 Other targets, outside CI: `make accuracy` (T2), `make detection` (T1),
-`make fairness` (T3), `make coverage`, `make synth` and `make synth-units`.
+`make fairness` (T3 on the scheduler), `make load` (T3 and T4 on the whole
+design), `make synth` and `make synth-units`.
 
 ## Measured results
 
@@ -95,35 +110,38 @@ the customer's.
 
 | Target | Figure | Measured by |
 |---|---|---|
-| T1: Pd 0.9 at 1e-3 false alarms per map, four bursts combined at rates up to ±400 Hz/s, within 0.5 dB of the floating-point model | Met on the fixed-point model: 40.61 dB-Hz against 40.50 dB-Hz, +0.11 dB (R = 256, 17 hypotheses, 400 noise maps for the threshold, 200 signal trials at each of 15 C/N0 points, paired draws; each Pd has a 95% interval of about ±0.04) | `make detection` |
+| T1: Pd 0.9 at 1e-3 false alarms per map, four bursts combined at rates up to ±400 Hz/s, within 0.5 dB of the floating-point model | Met on the fixed-point model with a grid offset per snapshot: 40.31 dB-Hz against 40.27 dB-Hz, +0.03 dB (R = 256, 17 hypotheses, grid offsets uniform in 0 to R - 1, 400 noise maps for the threshold, 200 signal trials at each of 15 C/N0 points, paired draws; each Pd has a 95% interval of about ±0.04) | `make detection` |
 | T2: per-burst Doppler and timing RMS within 1.25 times the floating-point model's, 40 to 55 dB-Hz | Met on the fixed-point model: ratios 0.999 to 1.001 for timing and Doppler at 40, 45, 50 and 55 dB-Hz, 200 bursts each (196 detected at 40 dB-Hz) | `make accuracy` |
-| T3: each client's engine share within 5% of its weight over every 100 ms, no tracking window missed | Met on the scheduler RTL with behavioural engine, correlator and tracking models: worst share error 0.16% (1:1:1:1), 0.16% (1:2:3:4), 0.25% (1:8:8:8), two 100 ms windows per weight set at R = 64, worst tracking window finished 49,176 cycles after close against a 65,536-cycle epoch | `make fairness` |
-| T4: four-burst, 17-hypothesis combine within 20 ms of the last burst | Job time 36,096 cycles (80.2 µs) at R = 64 from the engine's formula, asserted on every four-burst 17-hypothesis job of the engine's unit test. Not measured at the top level. | `make test` (`acq_engine`) |
+| T3: each client's engine share within 5% of its weight over every 100 ms, no tracking window missed | Met on the scheduler RTL with behavioural engine, correlator and tracking models, one 100 ms window per weight set at R = 64: worst share error 0.04% (1:1:1:1), 0.22% (1:2:3:4), 0.13% (1:8:8:8) in the default build and 0.09%, 0.09%, 0.49% in the reduced build. Engine busy 100% (default) and 99.76% (reduced). The worst tracking window finished 51,220 cycles after its close, against a 65,536-cycle epoch. Not yet measured on the whole design over 100 ms (see known issues). | `make fairness` |
+| T4: four-burst, 17-hypothesis combine within 20 ms of the last burst | Job time 36,096 cycles (80.2 µs) at R = 64 from the engine's formula, asserted on every four-burst 17-hypothesis job of the engine's unit test. Not measured at the top level under load. | `make test` (`acq_engine`) |
 
 The fixed-point model's bit-exact agreement with the RTL is shown by the
 model cases of `make test` (records compared word for word) and, for the
 acquisition engine, by every map cell, combined cell and peak list of the
-`acq_engine` unit test.
+`acq_engine` unit tests.
 
-Timing at the ASAP7 slow corner, 2,222 ps, netlist timing before placement
-(`make synth-units`), after the first timing pass:
+Timing at the ASAP7 slow corner, 2,222 ps, netlist timing before placement:
 
-| Unit | Worst setup slack (ps) |
+| Unit alone (`make synth-units`) | Worst setup slack (ps) |
 |---|---|
-| `ctr_channelizer` | +43.8 |
-| `ctr_dma` | +28.9 |
-| `ctr_wcapture` | +314.0 |
-| `ctr_wmem` | +840.0 |
-| `ctr_correlator` | -90.6 |
-| `ctr_track` | -182.7 |
-| `ctr_scheduler` | -193.6 |
-| `ctr_acq_engine` | -282.4 |
-| `ctr_regs` | -324.8 (before the pass, not yet reworked) |
+| `ctr_acq_engine` | +27.4 |
+| `ctr_correlator` | +98.4 |
+| `ctr_regs` | +61.7 |
+| `ctr_scheduler` | +16.2 |
+| `ctr_track` | +12.7 |
+| `ctr_channelizer` | +43.8 (before this round, not rerun) |
+| `ctr_dma` | +28.9 (before this round, not rerun) |
+| `ctr_wcapture` | +314.0 (before this round, not rerun) |
+| `ctr_wmem` | +840.0 (before this round, not rerun) |
 
-The whole default design (`make synth`, before the timing pass) had 765,870
-cells, 286,118 µm² and 471 RAM macros, with a worst slack of -332 ps. It was
-not synthesized again after the pass. Place and route, the equivalence check
-and the fast corner have not been run.
+The whole default design (`make synth`, after the second timing pass) has
+883,694 cells, 305,858 µm² and 471 RAM macros, with a worst setup slack of
+-146.0 ps (+24.0 ps with the synthesis tool's layout estimate). The units
+that meet the clock alone miss it by small margins in the whole design:
+tracking bank -146.0 ps (a multiplier of the predictor), correlator
+-72.5 ps, scheduler -57.5 ps, registers -20.1 ps (the ring tail range
+check) and channelizer -1.7 ps. Place and route, the equivalence check and
+the fast corner have not been run.
 
 Proofs (`make formal`, in CI): the ring invariants of the DMA (every record
 written once or counted as dropped, HEAD within TAIL plus the ring size, no
@@ -132,71 +150,62 @@ tracking-first reservation are proved unbounded; record order on the bus is
 proved to depth 12, and the buffer pool's quota and no-double-grant checks to
 depth 14.
 
-Coverage (`make coverage`, outside CI, unit tests only, measured before the
-timing pass): 85.9% of lines and 98.0% of branches.
+COVERAGE_FIGURE
 
 ## Known issues
 
 Each line is a failing test, a missed target, a weakness or a part not
 built, with its reason.
 
-- Timing: 450 MHz is missed by the correlator, tracking bank, scheduler,
-  acquisition engine and registers (figures above). The remaining paths are
-  the CORDIC and divider stages, the engine's combine coefficients, the
-  tracking bank's result entry, the scheduler's dispatch, and the APB address
-  decode straight into register state. One of the two allowed closure passes
-  has been made.
+- Timing: the whole design misses 450 MHz by 146.0 ps after the second of
+  the two closure passes (figures above), although every reworked unit meets
+  it alone. The misses are thin multiplier and compare paths that move by
+  tens of picoseconds between synthesis runs.
 - `make pnr` (place and route, equivalence of the routed netlist, gate-level
   start from X) does not exist yet.
-- Coverage is below the 90% target and not in CI: the gain table is read only
-  at the decimations the tests use (15% of its lines), the registers,
-  scheduler and top level are not in the coverage run, and the DMA and
-  tracking unit testbenches fail their checks under Verilator while passing
-  in the simulator.
-- T4 is shown by the engine's job-time formula and a unit-test assertion, not
-  by a top-level measurement under load.
-- The top-level tests for the cold-start quota case, a channel moved between
-  clients, a capture overtaking retained-set searches and the retained-set
-  fences are not written; these cases run only in the scheduler's unit test.
-- Acquisition: a job does not carry the start its snapshots were asked for,
-  so each snapshot's 0 to R - 1 sample offset on the decimation grid is not
-  removed and the bursts of a combine can sit one row apart, losing up to
-  half of an early burst's power in the worst case.
-- Tracking: the 16-bit rate gain cannot remove a frequency error in one
-  period for periods below 262,144 samples (9.3 ms).
-- Correlator: with fewer than 10 offsets the off-peak noise estimate has no
-  offsets, so C/N0 reads 0 and the window is never measured, although
-  `FORMAT` accepts 3 to 64 offsets.
-- A channel's first acquiring window is skipped unless `START` is at least
-  (G + 20 + offsets / 2) R + 64 samples after the enable.
-- A window close waits until both lanes have delivered a later output, so it
-  does not leave while the input stream is stopped.
+- T3 and T4 are not measured on the whole design over 100 ms windows. `make
+  load` runs the load scenario (24 tracked channels, four clients saturating
+  the engine with four-burst, 17-hypothesis searches), but the simulator ran
+  at about 3,700 cycles per second on this design, so a 100 ms window (45
+  million cycles) takes hours, and the Verilator build of the load run did
+  not finish compiling. The only run was one shortened window of 65,536
+  samples (2.33 ms) at 1:2:3:4, with the engine 99.83% busy, no window
+  missed and no drop. With 29 jobs in that window one job is 3.4% of a
+  share, so it says nothing about T3.
+- `make fairness` ran one 100 ms window per weight set, not the two that its
+  default asks for, because the simulator restarted the longer runs.
+- Acquisition: a combined peak on row 63, and in one noise draw on row 0,
+  fails its verification as an edge result, so no hand-off follows and a
+  channel whose satellite sits at the edge of the window can stay in
+  acquisition (`case_combine_edge_rows`, which matches the model).
+  Verifying over the snapshot's guard rows would remove it.
+- Acquisition: with grid offsets the guard rows cover 2,176 instead of 2,304
+  input samples, so over a 3 s span bins near ±40 kHz can be partial below
+  about 1.55 GHz when two snapshots' grid offsets differ by nearly R.
+- Tracking: the jerk term always takes 1/8 of the rate correction, so a step
+  response decays by only about 0.87 per period in its tail, and a
+  frequency step above P / 2.25 frequency words wraps the rate word (about
+  95 Hz at the shortest period). At the shortest period with the gains that
+  remove a step in one period, the tracked rate is noisy at 50 dB-Hz
+  (`case_rate_gain_shift`).
 - Per-burst Doppler from one burst is about 12 times the Cramér-Rao bound at
   40 dB-Hz in both the fixed-point and floating-point models (`make
   accuracy`), a property of the segment phase-difference estimator.
-- No bound is stated on the time from the last snapshot's close to the
-  hand-off, so the reference model refuses a case in which that time decides
-  the hand-off window.
-- In the reduced build the engine is busy 94% under saturation, because the
-  scheduler holds an engine result while its verification waits behind
-  tracking windows. A collection holds its acquisition slot between captures,
-  so at most 8 collections run at once.
+- With an idle engine the hand-off due time never decides the hand-off
+  window, so no top-level case shows the due time deciding it. Under
+  contention the reference model still refuses a hand-off whose window
+  would differ between the due time and its bound.
+- `doppler_zero_crossing` moves the true Doppler by only about 5 Hz over
+  its span, so the sign changes in its records are measurement noise rather
+  than the crossing at peak rate.
 - Deliberate test faults (`make mutants`, in CI): of the 30 in
-  `dv/mutants/mutants.tsv`, M06 and M18 are waived and M09, M12 and M21 are
-  proved equivalent, with their reasons in the table. M15, M22 and M26
-  survive their tests and have no test or proof yet, so they are listed
-  there as open and do not fail CI.
+  `dv/mutants/mutants.tsv`, M06 and M18 are waived and M09, M12, M15 and M21
+  are proved equivalent, with their reasons in the table. M22 and M26 are
+  believed equivalent, but their equivalence runs had not finished when they
+  were stopped, so they are listed as open and do not fail CI.
 - The buffer pool's quota proof is bounded (depth 14), and the correlator
   proof cuts the datapath and bounds jobs at 8 cycles.
-- `warm_no_signal.default`, `case_cold_acquisition.default` and
-  `case_lock_loss_reacquisition.default` fail: in the default build the FFT
-  twiddle rounding assertions fire in the map pipelines that a one-burst job
-  leaves unused, because their snapshot copies hold unknown data. Every record
-  of these runs matches its expected value, and the same cases pass in the
-  reduced build. The unused pipelines should be fed zeros. The three runs are
-  listed in `dv/tests/known_failures.txt` and do not fail CI.
-- `make elab` warns that 24-entry arrays are indexed by 5-bit channel numbers
-  in the tracking bank and scheduler; simulation asserts the indices below
-  24.
-- CI takes longer than the ten-minute aim because the top-level tests run
-  about two million cycles each.
+- No top-level test wraps the 48-bit sample counter; `sample_count_carry`
+  covers the 32-bit carry and the window unit test covers the wrap.
+KNOWN_TESTS
+CI_TIME
