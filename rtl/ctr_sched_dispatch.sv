@@ -308,7 +308,9 @@ module ctr_sched_dispatch
             end
             client_q <= pick;
             search_q <= !capture_valid[pick];
-            search_entry_q <= search_head[pick];
+            // Clear the entry for a capture job. The search queue's storage is not
+            // reset, and the entry's set is reported in SET_RESULT.
+            search_entry_q <= capture_valid[pick] ? '0 : search_head[pick];
             channel_q <= capture_valid[pick] ? capture_head[pick] : search_head[pick].channel;
             step_q <= STEP_CHECK;
           end
