@@ -29,7 +29,8 @@ module ctr_sched_sets
     output store_t        [    NUM_SETS-1:0]                 set_store_o,
     output logic                                             free_valid_o,
     output free_request_t                                    free_o,
-    input  logic                                             free_grant_i
+    input  logic                                             free_grant_i,
+    input  logic                                             free_done_i
 );
 
   localparam int unsigned CLIENT_COUNT_W = $clog2(SEARCH_DEPTH + 1);
@@ -43,6 +44,7 @@ module ctr_sched_sets
 
   // Release in progress
   logic release_active_q;
+  logic release_wait_q;
   set_index_t release_set_q;
   logic release_found;
   set_index_t release_next;
@@ -95,6 +97,7 @@ module ctr_sched_sets
       buffers_q <= '0;
       client_searches_q <= '0;
       release_active_q <= 1'b0;
+      release_wait_q <= 1'b0;
       release_set_q <= '0;
       for (int unsigned n = 0; n < NUM_CHANNELS; n++) begin
         chan_store_q[n] <= store_t'(n);
@@ -137,12 +140,16 @@ module ctr_sched_sets
               client_t'(search_done_set_i[1] >> $clog2(SETS_PER_CLIENT)) == client_t'(c));
       end
 
-      // Return a released set's buffers one set at a time
-      if (!release_active_q && release_found) begin
+      // Return a released set's buffers one set at a time. The set reads free
+      // only once its last buffer is back, so BUF_IN_USE never lags the state.
+      if (!release_active_q && !release_wait_q && release_found) begin
         release_active_q <= 1'b1;
         release_set_q <= release_next;
       end else if (release_active_q && free_grant_i) begin
         release_active_q <= 1'b0;
+        release_wait_q   <= 1'b1;
+      end else if (release_wait_q && free_done_i) begin
+        release_wait_q <= 1'b0;
         sets_q[release_set_q].state <= SET_FREE;
       end
     end
@@ -183,6 +190,9 @@ module ctr_sched_sets
   `CTR_ASSERT(
       ReleaseHasBuffers,
       !release_active_q || (sets_q[release_set_q].bursts != '0 && sets_q[release_set_q].state == SET_RELEASING))
+  `CTR_ASSERT(ReleaseWaitsOnReleasingSet,
+              !release_wait_q || sets_q[release_set_q].state == SET_RELEASING)
+  `CTR_ASSERT(ReleaseDoneAfterGrant, !free_done_i || release_wait_q)
   `CTR_ASSERT(SearchDoneCounted, !search_done_i[0] || sets_q[search_done_set_i[0]].searches != '0)
   `CTR_ASSERT_HANDSHAKE(FreeStable, free_valid_o, free_grant_i, free_o)
   // verilator lint_on SYNCASYNCNET

@@ -140,8 +140,10 @@ module ctr_scheduler
   logic [FREE_PORTS-1:0] free_grant;
   free_request_t [FREE_PORTS-1:0] free_requests;
   logic free_active_q;
+  logic [FREE_PORTS-1:0] free_port_q;
   free_request_t free_list_q;
   logic [BURST_W-1:0] free_index_q;
+  logic free_last;
 
   // Captures, collections and the channel table
   ctr_sched_capture #(
@@ -243,7 +245,8 @@ module ctr_scheduler
       .set_store_o      (set_store),
       .free_valid_o     (free_request[FREE_SETS]),
       .free_o           (free_requests[FREE_SETS]),
-      .free_grant_i     (free_grant[FREE_SETS])
+      .free_grant_i     (free_grant[FREE_SETS]),
+      .free_done_i      (free_last && free_port_q[FREE_SETS])
   );
 
   // Client queues and weighted dispatch to the engine
@@ -376,13 +379,17 @@ module ctr_scheduler
   end
 
   // Return the granted buffers one per cycle
+  assign free_last = free_active_q && 3'(free_index_q) + 3'd1 == free_list_q.count;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_active_q <= 1'b0;
+      free_port_q   <= '0;
       free_list_q   <= '0;
       free_index_q  <= '0;
     end else if (|free_grant) begin
       free_active_q <= 1'b1;
+      free_port_q   <= free_grant;
       free_index_q  <= '0;
       for (int unsigned r = 0; r < FREE_PORTS; r++) begin
         if (free_grant[r]) begin
@@ -391,7 +398,7 @@ module ctr_scheduler
       end
     end else if (free_active_q) begin
       free_index_q <= free_index_q + 1'b1;
-      if (3'(free_index_q) + 3'd1 == free_list_q.count) begin
+      if (free_last) begin
         free_active_q <= 1'b0;
       end
     end
