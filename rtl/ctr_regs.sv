@@ -273,9 +273,11 @@ module ctr_regs
     end
   end
 
+  // verilator lint_off SYNCASYNCNET
   `CTR_ASSERT(
       ApbRequestStable,
       psel_i && penable_i |-> paddr_i == request_addr_q && pwrite_i == request_write_q && pwdata_i == request_wdata_q && pstrb_i == request_strb_q && pprot_i == request_prot_q)
+  // verilator lint_on SYNCASYNCNET
 
   // Split the access phase
   // The first access cycle decodes and checks the access and holds the result,
