@@ -96,6 +96,16 @@ and counted. A collecting job is also cancelled, with its buffers and slot
 freed, as soon as its channel's generation changes and none of its captures
 is open, so a disabled or reassigned channel never keeps buffers.
 
+A snapshot window is armed well before its start, so an open capture could
+hold a stale collection for a whole window. To avoid this, the scheduler
+aborts the armed snapshot window on the collection's slot when the generation
+changes. Its aborts share the window capture's abort input with the tracking
+bank, whose aborts go first. The close then returns with ``aborted`` set, and
+the collection is cancelled. Each channel is checked once every 24 cycles,
+and an abort that meets a tracking abort is sent again at the next check. No
+abort is sent in the cycle in which the window opens, because the window
+capture ignores it there.
+
 Snapshot capture
 ----------------
 
@@ -483,9 +493,10 @@ an old generation at every stage.
    * - Stage
      - Outcome of a generation change
    * - Collecting
-     - The collection is cancelled once no capture is open, and its buffers
-       and slot are freed. A capture closing with the old generation still
-       completes the collection, which is then discarded as queued.
+     - An open capture is aborted, and the collection is cancelled once no
+       capture is open, with its buffers and slot freed. A capture that closed
+       with the old generation before the abort still completes the
+       collection, which is then discarded as queued.
    * - Queued
      - The job is discarded from the head of its queue without engine time,
        and its buffers are freed.

@@ -30,6 +30,8 @@ module ctr_sched_capture
     output window_desc_t                            open_o,
     output logic                                    update_valid_o,
     output nco_update_t                             update_o,
+    output logic                                    abort_valid_o,
+    output slot_t                                   abort_slot_o,
     input  logic                                    snap_close_valid_i,
     output logic                                    snap_close_ready_o,
     input  close_event_t                            snap_close_i,
@@ -144,6 +146,9 @@ module ctr_sched_capture
   decim_t ratio;
   logic [2:0] job_bursts;
   logic sweep_hit;
+  logic abort_hit;
+  logic abort_valid_q;
+  slot_t abort_slot_q;
   generation_t sweep_generation;
   logic offer_waiting;
   generation_t offer_generation;
@@ -212,6 +217,25 @@ module ctr_sched_capture
   assign sweep_generation = chan_generation_i[channel_entry(sweep_q)];
   assign sweep_hit = sweep_job.state == JOB_COLLECTING && !sweep_job.capturing &&
       sweep_job.generation != sweep_generation;
+
+  // Abort the armed snapshot window of a collection whose generation changed, so
+  // its close returns at once and the sweep can free it. The cycle in which the
+  // window opens is skipped, because the window capture ignores an abort there.
+  assign abort_hit = sweep_job.state == JOB_COLLECTING && sweep_job.capturing &&
+      sweep_job.generation != sweep_generation && !(step_q == STEP_OPEN && channel_q == sweep_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_valid_q <= 1'b0;
+      abort_slot_q  <= '0;
+    end else begin
+      abort_valid_q <= abort_hit;
+      abort_slot_q  <= slot_t'(FIRST_ACQ_SLOT) + slot_t'(sweep_job.slot);
+    end
+  end
+
+  assign abort_valid_o = abort_valid_q;
+  assign abort_slot_o  = abort_slot_q;
 
   // Multiply the guard rows by the ratio
   ctr_mult #(

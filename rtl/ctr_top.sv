@@ -107,6 +107,10 @@ module ctr_top
   window_desc_t                         acq_open;
   logic                                 abort_valid;
   slot_t                                abort_slot;
+  logic                                 trk_abort_valid;
+  slot_t                                trk_abort_slot;
+  logic                                 acq_abort_valid;
+  slot_t                                acq_abort_slot;
   logic                                 acq_window_valid;
   acq_window_t                          acq_window;
   logic                                 trk_close_valid;
@@ -211,6 +215,11 @@ module ctr_top
       .dec_o             (dec),
       .slot_settled_o    (slot_settled)
   );
+
+  // Merge the aborts, tracking first. A scheduler abort lost here is sent
+  // again on the scheduler's next sweep of the channels.
+  assign abort_valid = trk_abort_valid || acq_abort_valid;
+  assign abort_slot  = trk_abort_valid ? trk_abort_slot : acq_abort_slot;
 
   // Window capture and window queue
   ctr_wcapture u_wcapture (
@@ -335,8 +344,8 @@ module ctr_top
       .open_valid_o       (trk_open_valid),
       .open_ready_i       (trk_open_ready),
       .open_o             (trk_open),
-      .abort_valid_o      (abort_valid),
-      .abort_slot_o       (abort_slot),
+      .abort_valid_o      (trk_abort_valid),
+      .abort_slot_o       (trk_abort_slot),
       .acq_window_valid_o (acq_window_valid),
       .acq_window_o       (acq_window),
       .update_valid_o     (trk_update_valid),
@@ -401,6 +410,8 @@ module ctr_top
       .open_o             (acq_open),
       .update_valid_o     (acq_update_valid),
       .update_o           (acq_update),
+      .abort_valid_o      (acq_abort_valid),
+      .abort_slot_o       (acq_abort_slot),
       .slot_settled_i     (slot_settled),
       .snap_close_valid_i (snap_close_valid),
       .snap_close_ready_o (snap_close_ready),
