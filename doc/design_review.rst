@@ -30,8 +30,11 @@ First review
        at once. A non-zero quota is at least 4 with the combine built, and is
        never set below the buffers in use.
      - ``sched_cold_start`` (six channels of one client, 16 buffers, every
-       channel completes jobs), ``window`` (whole-job grant and refusal at
-       the quota)
+       channel completes jobs), ``sched_cold_quota`` (the same at the top
+       level: six cold four-burst channels, ``BUF_IN_USE`` never above 16,
+       every channel completes a job), ``window`` (whole-job grant and
+       refusal at the quota). The model case ``case_sched_cold_quota`` is
+       refused by the reference model and listed as a known failure.
    * - DR-2
      - A channel lost lock after long tracking at 40 kHz. Its acquisition
        windows stayed on the first window's grid and missed the burst, so it
@@ -93,7 +96,10 @@ First review
        leaving acquisition and a new configuration. Stale jobs and hand-offs
        are discarded and their buffers freed to the owner.
      - ``track_handoff`` (stale hand-off refused), ``sched_moved`` (job of
-       a channel moved to another client discarded, buffers returned)
+       a channel moved to another client discarded, buffers returned),
+       ``sched_moved_job`` (the same at the top level: the job never reaches
+       the engine, neither client gets a report, the new owner holds no
+       buffer and the old owner's buffers return)
    * - DR-9
      - Close time was undefined, and two lanes could close windows in the
        same sample.
@@ -107,20 +113,27 @@ First review
        searches for about 21 ms.
      - Minor
      - Capture jobs go ahead of retained-set searches within a client.
-     - ``sched_overtake``
+     - ``sched_overtake``, ``sched_capture_first`` (at the top level, with
+       eight searches kept queued, the capture job starts before every
+       search queued after it)
    * - DR-11
      - An outer bin's row shift fell outside the row ring and read a stale
        row.
      - Minor
      - Shifts beyond G are left out and the cell is marked partial. Bins
        outside ±40 kHz are not detected. Bins 128 to 255 are negative.
-     - ``acq_engine`` (partial cells and the ±40 kHz limit)
+     - ``acq_engine`` (partial cells and the ±40 kHz limit), the model
+       self-test of a grid difference that pushes a burst past the guard
+       rows. No top-level case leaves a contribution out, because that
+       needs spans of more than about 0.6 s.
    * - DR-12
      - At R = 64 all hypotheses gave the same bin shift, so the rate handed
        over was an arbitrary tie.
      - Minor
      - Ties go to the hypothesis nearest the rate centre.
-     - ``acq_engine`` (rate tie at R = 64)
+     - ``acq_engine`` (rate tie at R = 64), ``case_combine_edge_rows`` (at
+       the top level, 17 hypotheses at R = 64 all give one bin shift and the
+       handed-over rate is the rate centre)
    * - DR-13
      - A 32-tap symmetric FIR has a half-sample group delay, not an integer
        for odd R.
@@ -150,7 +163,9 @@ First review
        abandons bursts and the interconnect shares it.
      - ``quota_in_use``, ``sched_fences``, ``window`` (times wrapping past
        2^48), ``dma`` (bus error with bursts outstanding, reset in
-       mid-burst)
+       mid-burst), ``bus_error`` and ``case_bus_error`` (records in flight
+       at the error counted), ``reset_traffic`` (reset in mid-traffic). No
+       top-level test wraps the 48-bit counter.
 
 Second review
 -------------
@@ -212,3 +227,144 @@ Second review
        waited longest.
      - ``sched_slots`` (three channels share two slots, each completes
        jobs)
+
+Review of the landed block
+--------------------------
+
+The block as built was read again before sign-off, unit by unit, and the
+top-level tests added with the fixes found further defects. Each row gives
+the failing case, its severity, the fix and the test or run that covers it.
+A row whose fix is not made says so, and the README lists it as a known
+issue.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 22 8 34 30
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - LR-1
+     - A one-burst job in the default build left three map pipelines running
+       on snapshot copies that were never written, so their FFT rounding
+       assertions fired on unknown data.
+     - Minor
+     - Only the pipelines of the job's bursts start. The others read no
+       copy, deliver no cell and feed zero to the combine, and their row
+       rings are neither written nor read.
+     - ``acq_engine`` and ``acq_engine_random`` (a one-burst job straight
+       after a four-burst job, from random initial state, bit-exact, with a
+       check that unused rings stay disabled), ``warm_no_signal``,
+       ``case_cold_acquisition``, ``case_lock_loss_reacquisition``
+   * - LR-2
+     - A snapshot starts 0 to *R* - 1 input samples after the start it asked
+       for. The combine ignored this, so with later bursts *R* / 2 or
+       *R* - 1 off the grid a burst on the centre trajectory was added one
+       row off and the combined cell lost 8 to 12% in the unit model.
+     - Serious
+     - The job carries each snapshot's grid offset, and the row shift adds
+       the offset difference to the Doppler term before its one rounding.
+     - ``acq_engine`` (later bursts *R* / 2 and *R* - 1 off the grid, and
+       random offsets on four more jobs, bit-exact), ``make detection``
+       (offsets uniform in 0 to *R* - 1)
+   * - LR-3
+     - Under saturation in the reduced build the engine was busy 94% of the
+       time, because a finished result waited on the engine's output while
+       its verification queued behind tracking windows.
+     - Minor
+     - Results enter a two-entry verification queue and keep their buffers
+       until their report. The engine is held only while the queue is full.
+     - ``make fairness`` (engine busy 100% in the default build, 99.76% in
+       the reduced build), ``sched_reserve``
+   * - LR-4
+     - The hand-off time was the time at which the hand-off was formed, so
+       the window it landed on depended on other clients' traffic and the
+       reference model refused such cases.
+     - Serious
+     - A hand-off is stamped with its job's due time, a fixed function of
+       the last close and the job parameters, or the present time once that
+       has passed. doc/scheduler.rst gives the due time and its bound under
+       contention.
+     - ``sched_handoff`` (the stamp equals the due time), the stamp check on
+       every hand-off of the scheduler's unit testbench, the model
+       self-tests. With an idle engine the due time never decides the window
+       (the first eligible window starts at least 15,540 samples later for
+       every legal format), so no top-level case in which it decides can be
+       built.
+   * - LR-5
+     - With fewer than 10 offsets a peak can leave no offset 5 or more away,
+       so the noise estimate was empty and C/N0 read 0 for a valid burst.
+     - Serious
+     - ``FORMAT`` refuses fewer than 10 offsets. At 10 every peak position
+       leaves an offset for the noise estimate.
+     - ``corr_unit`` (10 offsets, peaks at 0, 2, 4, 5, 7 and 9),
+       ``regs_limits`` (refusal), ``case_min_offsets``
+   * - LR-6
+     - A channel enabled less than (20 + offsets / 2) *R* + 64 samples before
+       its ``START``, or a period shorter than window, epoch and settling,
+       skipped that window with no record and no sequence number.
+     - Serious
+     - Every window that cannot settle takes its sequence number and yields
+       a miss record (``MISS_NOT_SETTLED``, or ``MISS_ACQUIRING`` while
+       acquiring). A pending hand-off is also taken after such windows.
+     - ``track_first_window`` (``START`` one sample inside the lead and
+       exactly at it), ``track_skip``, ``case_first_window_lead``
+   * - LR-7
+     - At periods below 262,144 samples the 16-bit rate gain could not remove
+       a frequency error within one period.
+     - Minor
+     - ``GAIN_RATE[18:16]`` shifts the rate and jerk corrections left by 0
+       to 7 bits, and ``PERIOD`` refuses values below 32,768.
+     - ``track_rate_shift`` (period 32,768, step removed to below 1/16 from
+       the fourth window), ``case_rate_gain_shift``, ``regs_limits``
+   * - LR-8
+     - The APB decode went from the address pins through the register checks
+       into register state and the read data in one cycle, 286 to 325 ps
+       over the clock.
+     - Serious
+     - The request is registered in the setup phase, decoded and checked in
+       the first access cycle, and written and answered in the second, with
+       one wait state.
+     - ``make synth-ctr_regs``, ``regs_access``, ``regs_reset``,
+       ``first_cycle``, ``quota_in_use``, the assertions ``ApbRequestStable``
+       and ``apb_one_wait_state``
+   * - LR-9
+     - The tracking bank's entry select and state read, the CORDIC and
+       divider stages, the engine's combine coefficients and the scheduler's
+       dispatch missed 2,222 ps.
+     - Serious
+     - A skid register before the tracking state reads, two stages per
+       CORDIC iteration and per divider bit in the correlator, registered
+       and narrowed coefficient operands, registered dispatch state.
+     - ``make synth-units`` (figures in the README)
+   * - LR-10
+     - 24-entry arrays were read with 5-bit channel numbers, and RAM models
+       of depths that are not powers of two could be read past their end.
+     - Minor
+     - Channel tables are padded to 32 entries or read through guarded
+       indices, and the RAM models hold a row for every address code.
+     - ``make elab`` (no out-of-range read reported)
+   * - LR-11
+     - Deliberate test faults M15, M22 and M26 survived their tests.
+     - Minor
+     - M15 is proved equivalent. M22 and M26 are believed equivalent, but
+       their equivalence runs did not finish, so they stay open.
+     - ``make mutants``, ``dv/mutants/equivalent/M15.eqy``
+   * - LR-12
+     - A combined peak on row 63, and in one noise draw on row 0, fails its
+       verification as an edge result, so no hand-off follows and the
+       channel can keep acquiring a satellite that sits at the edge.
+     - Serious
+     - Not fixed. Verifying over the snapshot's guard rows would remove it.
+     - ``case_combine_edge_rows`` (records match the model, which shows the
+       same outcome)
+   * - LR-13
+     - With grid offsets the guard rows cover 2,176 instead of 2,304 input
+       samples, so over a 3 s span bins near ±40 kHz can be partial below
+       about 1.55 GHz.
+     - Minor
+     - Not fixed. Guard rows of ceil(2,250 / *R* + 1/2) would restore the
+       coverage.
+     - doc/acquisition.rst (partial cells)
