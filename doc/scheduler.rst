@@ -211,7 +211,8 @@ channel.
 
 A release command frees an armed set at once. A held set with no search
 queued or running goes to releasing, its buffers are freed one per cycle, and
-it is then free. A release that meets the end of the set's job in the same
+it is then free. It reads free from the cycle in which ``BUF_IN_USE`` no longer
+counts its last buffer. A release that meets the end of the set's job in the same
 cycle wins, and the job's buffers are freed as usual.
 
 The kept snapshots live in 40 stores, one per channel and one per set. A
