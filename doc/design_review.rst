@@ -368,3 +368,29 @@ issue.
      - Not fixed. Guard rows of ceil(2,250 / *R* + 1/2) would restore the
        coverage.
      - doc/acquisition.rst (partial cells)
+   * - LR-14
+     - After a capture job's result, ``SET_RESULT`` read unknown bits,
+       because the dispatcher latched the head of the client's unreset
+       search queue into the job's set field.
+     - Minor
+     - A dispatched capture job takes a cleared search entry and reports set
+       0.
+     - ``sched_cold_quota``, ``sched_moved_job``, ``sched_capture_first``,
+       ``sched_set_fences`` (every read checked known by the APB model)
+   * - LR-15
+     - Channels disabled while their snapshot windows were armed far ahead
+       kept their client's buffers counted until those windows would have
+       closed, about a period later.
+     - Serious
+     - A change of the channel's generation aborts the collection's armed
+       snapshot window, and the window closes as aborted and frees its
+       buffers and slot.
+     - ``sched_moved_job`` (``BUF_IN_USE`` back to 0 after the channels are
+       disabled)
+   * - LR-16
+     - A released retained set read free while ``BUF_IN_USE`` still counted
+       its buffers.
+     - Minor
+     - The set stays in releasing until its last buffer is back, so it reads
+       free in the cycle that ``BUF_IN_USE`` stops counting it.
+     - ``sched_set_fences``
