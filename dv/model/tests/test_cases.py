@@ -20,11 +20,8 @@ def case_names():
 
 
 def case_params():
-    for name in case_names():
-        if name in UNPREDICTABLE:
-            yield pytest.param(name, marks=pytest.mark.xfail(reason=UNPREDICTABLE[name], strict=True))
-        else:
-            yield name
+    return [pytest.param(name, marks=pytest.mark.xfail(reason=UNPREDICTABLE[name], strict=True))
+            if name in UNPREDICTABLE else name for name in case_names()]
 
 
 @pytest.mark.parametrize("name", case_params())
