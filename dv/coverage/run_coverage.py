@@ -338,7 +338,22 @@ def read_cover_points(path):
 
 # Report
 
-def report_files(handle, title, paths, lines, branches, exclusions, target, compiled):
+def read_known_misses(path):
+    known = {}
+    if os.path.exists(path):
+        with open(path, encoding="utf-8") as handle:
+            for line in handle:
+                text = line.strip()
+                if text and not text.startswith("#"):
+                    name, _, reason = text.partition(" ")
+                    if not reason.strip():
+                        sys.exit(f"{path}: {name} needs a reason")
+                    known[name] = reason.strip()
+    return known
+
+
+def report_files(handle, title, paths, lines, branches, exclusions, target, compiled,
+                 known=None, check_total=False):
     handle.write(f"\n{title}\n")
     handle.write(f"{'file':34} {'lines':>13} {'%':>6} {'branches':>13} {'%':>6}  excl  result\n")
     misses = 0
@@ -352,8 +367,11 @@ def report_files(handle, title, paths, lines, branches, exclusions, target, comp
         elif path not in lines and path not in branches:
             result = "no points"
         elif percent(line_pair) < target or percent(branch_pair) < target:
-            result = "BELOW"
-            misses += 1
+            if known is not None and path in known:
+                result = "BELOW, known"
+            else:
+                result = "BELOW"
+                misses += 1
         else:
             result = "ok"
         line_sum = [line_sum[0] + line_pair[0], line_sum[1] + line_pair[1]]
@@ -361,9 +379,11 @@ def report_files(handle, title, paths, lines, branches, exclusions, target, comp
         handle.write(f"{path:34} {line_pair[0]:>6}/{line_pair[1]:<6} {percent(line_pair):6.1f} "
                      f"{branch_pair[0]:>6}/{branch_pair[1]:<6} {percent(branch_pair):6.1f}  "
                      f"{skipped[0] + skipped[1]:>4}  {result}\n")
+    total_low = check_total and (percent(line_sum) < target or percent(branch_sum) < target)
     handle.write(f"{'total':34} {line_sum[0]:>6}/{line_sum[1]:<6} {percent(line_sum):6.1f} "
-                 f"{branch_sum[0]:>6}/{branch_sum[1]:<6} {percent(branch_sum):6.1f}\n")
-    return misses
+                 f"{branch_sum[0]:>6}/{branch_sum[1]:<6} {percent(branch_sum):6.1f}"
+                 f"{'  BELOW' if total_low else ''}\n")
+    return misses + (1 if total_low else 0)
 
 
 def main():
@@ -384,6 +404,9 @@ def main():
                         help="file list of bound checkers, each added where its target is built")
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
     parser.add_argument("--cover-points", default="dv/coverage/cover_points.txt")
+    parser.add_argument("--known-misses", default="dv/coverage/known_misses.txt",
+                        help="files below the floor and cover points not hit, each listed "
+                             "with its reason; reported but not failing the run")
     parser.add_argument("--verilator", default="verilator")
     parser.add_argument("--verilator-coverage", default="verilator_coverage")
     parser.add_argument("--report-only", action="store_true",
@@ -528,8 +551,9 @@ def main():
             compiled.update(unit_files)
 
         # Every RTL file of the design from all tests
+        known = read_known_misses(args.known_misses)
         misses += report_files(handle, "Design (all tests merged)", rtl_files, lines, branches,
-                               exclusions, args.target, compiled)
+                               exclusions, args.target, compiled, known, check_total=True)
 
         # Cover points of the test plan
         points = read_points(merged + ".dat")
@@ -538,11 +562,17 @@ def main():
             hits = [count for point, count in points.items() if pattern.search(point)]
             if not hits:
                 state, misses = "ABSENT", misses + 1
+            elif sum(hits) == 0 and name in known:
+                state = "MISSED, known"
             elif sum(hits) == 0:
                 state, misses = "MISSED", misses + 1
             else:
                 state = f"{sum(hits)} hits"
             handle.write(f"{name:34} {state:>12}  {description}\n")
+        if known:
+            handle.write("\nKnown misses, each with its reason\n")
+            for name, reason in known.items():
+                handle.write(f"{name:34} {reason}\n")
         handle.write(f"\n{'TARGET MET' if misses == 0 else f'TARGET NOT MET ({misses} misses)'}\n")
 
     with open(report_path, encoding="utf-8") as handle:
