@@ -150,7 +150,12 @@ tracking-first reservation are proved unbounded; record order on the bus is
 proved to depth 12, and the buffer pool's quota and no-double-grant checks to
 depth 14.
 
-COVERAGE_FIGURE
+Coverage (`make coverage`, in CI, over every unit test, the directed
+top-level tests and two model cases on both builds): 98.9% of lines (5,052
+of 5,106) and 98.2% of branches (5,814 of 5,920) of the RTL, with 13 of the
+14 cover points hit. Three files stay below 90% on their own and one cover
+point is missed; they are listed with their reasons in
+`dv/coverage/known_misses.txt` and below.
 
 ## Known issues
 
@@ -214,4 +219,24 @@ built, with its reason.
   runs the same scenario without records and passes. Listed in
   `dv/tests/known_failures.txt`, and marked as an expected failure in the
   model self-tests.
-CI_TIME
+- Coverage: `ctr_mult.sv` (76.6% of lines, 73.5% of branches),
+  `ctr_ram_sp.sv` (85.7% of branches) and `ctr_top.sv` (80.0% of branches)
+  are below 90% on their own, and the cover point `OfferQueueOverflow` is
+  never hit, because no test overflows the scheduler's window offer queue.
+  The uncovered lines have not been analysed for exclusions yet. These
+  misses are listed in `dv/coverage/known_misses.txt` and do not fail CI;
+  the design total must still reach 90%.
+- Coverage in CI runs only the directed top-level tests and two model cases;
+  `make coverage COVERAGE_TOP=.` over every top-level test has not been run.
+- Not every test has been run under Verilator: the unit tests, the directed
+  top-level tests and two model cases pass there (the coverage run); the
+  other top-level tests have been run only in the simulator.
+- CI is far above its half-hour aim. One `.ci/run` on 8 jobs took 67
+  minutes up to the end of coverage: about 3 minutes for lint, elab, the
+  model self-tests and the proofs side by side, 37 minutes for the 151
+  simulations and 27 minutes for coverage (each top-level Verilator build
+  takes about 13 minutes, and a model case about 15 minutes with coverage).
+  Its mutant step was not reached in that run; the mutants, run on their
+  own on 3 jobs, took under 10 minutes. The longest simulations are `sched_capture_first.default`
+  (687 s), `sched_cold_quota.default` (428 s) and `warm_no_signal.default`
+  (423 s).
