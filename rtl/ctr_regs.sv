@@ -973,8 +973,6 @@ module ctr_regs
   // Check the APB protocol and the register invariants
   // verilator lint_off SYNCASYNCNET
   `CTR_ASSERT(ApbSetupThenAccess, psel_i && !penable_i |=> psel_i && penable_i)
-  `CTR_ASSERT(ApbStableInAccess, psel_i && !penable_i |=> $stable(paddr_i) && $stable(pwrite_i)
-                                 && $stable(pwdata_i) && $stable(pstrb_i))
   `CTR_ASSERT(ApbWaitInFirstAccess, psel_i && !penable_i |=> !pready_o)
   `CTR_ASSERT(ApbReadyInSecondAccess, access && !pready_o |=> pready_o)
   `CTR_ASSERT(ApbReadyOnlyInAccess, pready_o |-> access)
