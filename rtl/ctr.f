@@ -59,5 +59,7 @@ rtl/ctr_pps.sv
 rtl/ctr_regs_irq.sv
 rtl/ctr_regs_chan.sv
 rtl/ctr_regs_client.sv
+rtl/ctr_regs_mgmt.sv
+rtl/ctr_regs_pages.sv
 rtl/ctr_regs.sv
 rtl/ctr_top.sv

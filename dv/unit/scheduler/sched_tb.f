@@ -10,6 +10,8 @@ rtl/ctr_pps.sv
 rtl/ctr_regs_irq.sv
 rtl/ctr_regs_chan.sv
 rtl/ctr_regs_client.sv
+rtl/ctr_regs_mgmt.sv
+rtl/ctr_regs_pages.sv
 rtl/ctr_regs.sv
 rtl/ctr_sched_capture.sv
 rtl/ctr_sched_sets.sv
