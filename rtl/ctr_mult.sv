@@ -39,12 +39,10 @@ module ctr_mult #(
   localparam int unsigned SEGMENTS = FINE ? FINE_SEGMENTS : 1;
   localparam int unsigned SEGMENT_W = FINE ? WORD_W : P_W;
   localparam int unsigned FIELD_W = SEGMENT_W + 2;
-  localparam int unsigned FIELD_LOW_W = FIELD_W / 2;
   localparam int unsigned X_BITS = X_DIGIT_W + 1;
   localparam int unsigned Y_BITS = Y_DIGIT_W + 1;
   localparam int unsigned ROW_W = X_BITS + Y_BITS;
   localparam int unsigned ROWS = Y_BITS + 1;
-  localparam int unsigned LOW_W = ROW_W / 2;
   localparam int unsigned PART_W = (P_W < ROW_W) ? P_W : ROW_W;
   localparam int unsigned TOP_W = P_W - SEGMENT_W * (SEGMENTS - 1);
   localparam int unsigned MIN_LATENCY = 1 + LEVELS + SEGMENTS - 1;
@@ -82,15 +80,23 @@ module ctr_mult #(
 
   localparam int unsigned CSA_LEVELS = csa_levels();
 
-  // Add the two carry-save rows, the upper half chosen by the lower carry
+  // Add the two carry-save rows in a parallel-prefix network
+  // A plus operator here, or a carry select built from plus operators, was
+  // merged by synthesis into one ripple adder across the row, which took half
+  // the cycle in the whole design. The prefix network keeps the carry path at
+  // log2 of the width.
   function automatic row_t add_rows(row_t a, row_t b);
-    logic [LOW_W:0] low;
-    logic [ROW_W-LOW_W-1:0] high_zero;
-    logic [ROW_W-LOW_W-1:0] high_one;
-    low = {1'b0, a[LOW_W-1:0]} + {1'b0, b[LOW_W-1:0]};
-    high_zero = a[ROW_W-1:LOW_W] + b[ROW_W-1:LOW_W];
-    high_one = a[ROW_W-1:LOW_W] + b[ROW_W-1:LOW_W] + 1'b1;
-    return {low[LOW_W] ? high_one : high_zero, low[LOW_W-1:0]};
+    row_t generate_bits;
+    row_t propagate_bits;
+    generate_bits  = a & b;
+    propagate_bits = a ^ b;
+    for (int span = 1; span < ROW_W; span = 2 * span) begin
+      for (int i = ROW_W - 1; i >= span; i--) begin
+        generate_bits[i]  = generate_bits[i] | (propagate_bits[i] & generate_bits[i-span]);
+        propagate_bits[i] = propagate_bits[i] & propagate_bits[i-span];
+      end
+    end
+    return (a ^ b) ^ {generate_bits[ROW_W-2:0], 1'b0};
   endfunction
 
   // Terms left at each level of the adder tree
@@ -98,20 +104,24 @@ module ctr_mult #(
     return (PARTS + (1 << level) - 1) >> level;
   endfunction
 
-  // Add two fields, the upper half chosen by the lower carry
+  // Add two fields in a parallel-prefix network, for the reason given above
   function automatic logic [FIELD_W-1:0] add_fields(logic [FIELD_W-1:0] a, logic [FIELD_W-1:0] b);
-    logic [FIELD_LOW_W:0] low;
-    logic [FIELD_W-FIELD_LOW_W-1:0] high_zero;
-    logic [FIELD_W-FIELD_LOW_W-1:0] high_one;
-    low = {1'b0, a[FIELD_LOW_W-1:0]} + {1'b0, b[FIELD_LOW_W-1:0]};
-    high_zero = a[FIELD_W-1:FIELD_LOW_W] + b[FIELD_W-1:FIELD_LOW_W];
-    high_one = a[FIELD_W-1:FIELD_LOW_W] + b[FIELD_W-1:FIELD_LOW_W] + 1'b1;
-    return {low[FIELD_LOW_W] ? high_one : high_zero, low[FIELD_LOW_W-1:0]};
+    logic [FIELD_W-1:0] generate_bits;
+    logic [FIELD_W-1:0] propagate_bits;
+    generate_bits  = a & b;
+    propagate_bits = a ^ b;
+    for (int span = 1; span < FIELD_W; span = 2 * span) begin
+      for (int i = FIELD_W - 1; i >= span; i--) begin
+        generate_bits[i]  = generate_bits[i] | (propagate_bits[i] & generate_bits[i-span]);
+        propagate_bits[i] = propagate_bits[i] & propagate_bits[i-span];
+      end
+    end
+    return (a ^ b) ^ {generate_bits[FIELD_W-2:0], 1'b0};
   endfunction
 
   // Add two nodes, each segment taking the carries of the one below
   // The carries are summed first and merged in carry-save form, so each
-  // segment needs one split add.
+  // segment needs one prefix add.
   function automatic node_t add_nodes(node_t a, node_t b);
     node_t sum;
     logic [FIELD_W-1:0] x;
@@ -193,7 +203,7 @@ module ctr_mult #(
 
   // Register the digit products in segments
   // Each product is summed from its Baugh-Wooley rows in carry-save form and
-  // one split add. A plain product operator gives a ripple adder that misses
+  // one prefix add. A plain product operator gives a ripple adder that misses
   // the clock even for a 17x9 digit product.
   node_t tree_q[LEVELS+1][PARTS];
 
@@ -286,7 +296,9 @@ module ctr_mult #(
     always_ff @(posedge clk_i) begin
       carry_q[r] <= carry_q[r-1];
       carry_q[r][r-1] <= FIELD_W'(carry_q[r-1][r-1][SEGMENT_W-1:0]);
-      carry_q[r][r] <= carry_q[r-1][r] + FIELD_W'(carry_q[r-1][r-1][FIELD_W-1:SEGMENT_W]);
+      carry_q[r][r] <= add_fields(
+          carry_q[r-1][r], FIELD_W'(carry_q[r-1][r-1][FIELD_W-1:SEGMENT_W])
+      );
     end
   end
 
