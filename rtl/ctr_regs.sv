@@ -107,6 +107,7 @@ module ctr_regs
   logic                                        held_chan_window_q;
   channel_t                                    held_chan_index_q;
   logic     [            31:0]                 read_data_q;
+  logic                                        read_valid_q;
   logic                                        late_refused;
   logic                                        commit;
 
@@ -321,11 +322,13 @@ module ctr_regs
       held_offset_q <= '0;
       held_chan_window_q <= 1'b0;
       held_chan_index_q <= '0;
+      read_valid_q <= 1'b0;
       read_data_q <= '0;
     end else begin
       ready_q <= decode_cycle;
-      read_data_q <= accepted_read ? read_value : '0;
+      read_valid_q <= accepted_read;
       if (decode_cycle) begin
+        read_data_q <= read_value;
         held_write_q <= request_write_q && !refused;
         held_refused_q <= refused;
         held_mgmt_q <= mgmt_page;
@@ -345,7 +348,9 @@ module ctr_regs
 
   assign pready_o = ready_q;
   assign pslverr_o = complete && (held_refused_q || late_refused);
-  assign prdata_o = read_data_q;
+  // Zero the read data after the flop, so the refusal decode reaches one
+  // register and not the enables of all 32 data bits
+  assign prdata_o = read_valid_q ? read_data_q : '0;
 
   // Channel windows
   for (genvar n = 0; n < NUM_CHANNELS; n++) begin : g_chan
