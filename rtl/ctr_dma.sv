@@ -143,17 +143,25 @@ module ctr_dma
   // They follow a write one cycle late. Base and size are written only while
   // the ring is idle, and a ring issues its first burst at least two cycles
   // after it is enabled, so no burst sees a stale value.
+  // The upper part of each base is also kept incremented, so that the address
+  // add is only as wide as the record offset.
+  localparam int unsigned OFFSET_W = RING_INDEX_W + RECORD_SHIFT;
+  localparam int unsigned BASE_HIGH_W = AXI_ADDR_W - OFFSET_W;
+
   logic [NUM_CLIENTS-1:0][RING_INDEX_W-1:0] ring_mask_q;
   logic [NUM_CLIENTS-1:0][  AXI_ADDR_W-1:0] ring_base_q;
+  logic [NUM_CLIENTS-1:0][ BASE_HIGH_W-1:0] ring_base_next_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ring_mask_q <= '0;
       ring_base_q <= '0;
+      ring_base_next_q <= '0;
     end else begin
       for (int c = 0; c < NUM_CLIENTS; c++) begin
         ring_mask_q[c] <= RING_INDEX_W'((32'(1) << ring_cfg_i[c].size_log2) - 1);
         ring_base_q[c] <= ring_cfg_i[c].base;
+        ring_base_next_q[c] <= ring_cfg_i[c].base[AXI_ADDR_W-1:OFFSET_W] + BASE_HIGH_W'(1);
       end
     end
   end
@@ -180,8 +188,13 @@ module ctr_dma
   end
 
   for (genvar c = 0; c < NUM_CLIENTS; c++) begin : g_addr
-    assign ring_addr[c] = ring_base_q[c] +
-        (AXI_ADDR_W'(fetch_indexes_q[c] & ring_mask_q[c]) << RECORD_SHIFT);
+    logic [OFFSET_W:0] low;
+
+    assign low = (OFFSET_W + 1)'(ring_base_q[c][OFFSET_W-1:0]) +
+        ((OFFSET_W + 1)'(fetch_indexes_q[c] & ring_mask_q[c]) << RECORD_SHIFT);
+    assign ring_addr[c][OFFSET_W-1:0] = low[OFFSET_W-1:0];
+    assign ring_addr[c][AXI_ADDR_W-1:OFFSET_W] = low[OFFSET_W] ?
+        ring_base_next_q[c] : ring_base_q[c][AXI_ADDR_W-1:OFFSET_W];
   end
 
   assign aw_done = m_axi_awvalid_o && m_axi_awready_i;
