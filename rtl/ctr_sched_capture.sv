@@ -511,6 +511,30 @@ module ctr_sched_capture
        (step_q == STEP_RESERVE_WAIT && reserve_done_i && !reserve_granted_i));
   assign wait_clear = step_q == STEP_RESERVE_WAIT && reserve_done_i && reserve_granted_i;
 
+  // Record a wait a cycle after it starts
+  // The waiters and their order are read only in the window step and, for the
+  // channel of the offer, in the reservation wait. Neither can follow the
+  // cycle in which a wait starts, so the late update is never seen. It keeps
+  // the slot decision off the enables of the waiter tables.
+  logic wait_update_q;
+  channel_t wait_channel_q;
+  client_t wait_update_client_q;
+  generation_t wait_update_generation_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_update_q <= 1'b0;
+      wait_channel_q <= '0;
+      wait_update_client_q <= '0;
+      wait_update_generation_q <= '0;
+    end else begin
+      wait_update_q <= wait_start;
+      wait_channel_q <= offer_channel;
+      wait_update_client_q <= offer_client;
+      wait_update_generation_q <= offer_q.window.generation;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wait_q <= '0;
@@ -523,13 +547,13 @@ module ctr_sched_capture
       // generation inputs off the grant path, and a change is seen a cycle late.
       generation_q <= chan_generation_i;
 
-      if (wait_start) begin
-        wait_q[offer_channel] <= 1'b1;
-        wait_client_q[offer_channel] <= offer_client;
-        wait_generation_q[offer_channel] <= offer_q.window.generation;
+      if (wait_update_q) begin
+        wait_q[wait_channel_q] <= 1'b1;
+        wait_client_q[wait_channel_q] <= wait_update_client_q;
+        wait_generation_q[wait_channel_q] <= wait_update_generation_q;
         for (int unsigned n = 0; n < NUM_CHANNELS; n++) begin
-          older_q[offer_channel][n] <= 1'b0;
-          older_q[n][offer_channel] <= 1'b1;
+          older_q[wait_channel_q][n] <= 1'b0;
+          older_q[n][wait_channel_q] <= 1'b1;
         end
       end
       if (wait_clear) begin
@@ -646,6 +670,8 @@ module ctr_sched_capture
   `CTR_ASSERT(OneCapturePerJob, !update_valid_o || !channel_job.capturing)
   `CTR_ASSERT(SetOnlyBusyJobs, !set_valid_i[0] || set_job.state inside {JOB_QUEUED, JOB_RUNNING})
   `CTR_ASSERT(GrantOnlyOldestWaiter, !wait_clear || !blocked)
+  `CTR_ASSERT(WaitRecordedBeforeRead,
+              wait_update_q |-> step_q != STEP_WINDOW && step_q != STEP_RESERVE_WAIT)
   `CTR_COVER(OfferQueueOverflow, overflow)
   `CTR_COVER(WaiterBlocksOffer, step_q == STEP_WINDOW && blocked && free_slot_found)
   `CTR_ASSERT(OfferCountBound, 32'(offer_count) <= OFFER_DEPTH)
