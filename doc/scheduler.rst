@@ -99,12 +99,23 @@ is open, so a disabled or reassigned channel never keeps buffers.
 A snapshot window is armed well before its start, so an open capture could
 hold a stale collection for a whole window. To avoid this, the scheduler
 aborts the armed snapshot window on the collection's slot when the generation
-changes. Its aborts share the window capture's abort input with the tracking
-bank, whose aborts go first. The close then returns with ``aborted`` set, and
-the collection is cancelled. Each channel is checked once every 24 cycles,
-and an abort that meets a tracking abort is sent again at the next check. No
-abort is sent in the cycle in which the window opens, because the window
-capture ignores it there.
+changes. The close then returns with ``aborted`` set, and the collection is
+cancelled. Each channel is checked once every 24 cycles, and the abort is
+sent again at each check until the close returns. No abort is sent in the
+cycle in which the window opens, because the window capture ignores it there.
+
+The scheduler's aborts share the window capture's abort input with the
+tracking bank, whose aborts go first. A scheduler abort that meets a tracking
+abort is held at the top level, one flag for each acquisition slot, and is
+sent in the next cycle without a tracking abort, lowest slot first. A held
+abort is dropped when its slot opens a window, because the slot's old window
+has closed by then. A held abort must be sent or dropped within 40 cycles
+(24 for a run of tracking aborts, one for each channel, and two for each
+other acquisition slot), and an assertion at the top level checks this
+bound. The held abort only delays the close, and no buffer is at risk,
+because the collection frees its buffers only after the close returns, and
+the close leaves the window capture only after every word of the window is
+written.
 
 Snapshot capture
 ----------------
