@@ -161,15 +161,31 @@ C(*p* - 1), C(*p*), C(*p* + 1) and the segment sums of the peak.
 Vectors
 ~~~~~~~
 
-The correlator then forms the segment phase vector of the peak
+The correlator then forms the phase vector of the peak, in which the product
+of every pair of segments is weighted by their distance:
 
-    D = Σ\ :sub:`j=0..14` conj(S\ :sub:`j`\ (p)) S\ :sub:`j+1`\ (p)
+    D = Σ\ :sub:`0<=i<j<=15` (*j* - *i*) conj(S\ :sub:`i`\ (p)) S\ :sub:`j`\ (p)
 
-exactly (44-bit signed I and Q). Because only the angle of D is used, D is
-first scaled to fill 30 bits. With *m* the number of bits below the sign in
-the longer of D\ :sub:`I` and D\ :sub:`Q` (the bit length of *x* for *x* >= 0,
-and of -*x* - 1 for *x* < 0), the scaled vector D' is D 2\ :sup:`29-m` when *m*
-<= 29 and D >> (*m* - 29) otherwise.
+The weights make the phase error that of a linear fit over all segments,
+which approaches the Cramér-Rao bound above the threshold, and the angle is taken only after
+all pairs are summed, which keeps the threshold low. For a carrier of constant
+frequency the angle of D is exactly the phase advance over *N* / 2 decimated
+samples, for any *L*, because the weights are symmetric about the middle of
+the reference and the segments past *N* are zero.
+
+D is exact. The hardware forms it with the running sums
+
+    Q\ :sub:`j` = Σ\ :sub:`i=0..j-1` (*j* - *i*) S\ :sub:`i`\ (p), 27-bit signed I and Q
+
+    D = Σ\ :sub:`j=1..15` conj(Q\ :sub:`j`) S\ :sub:`j`\ (p), 50-bit signed I and Q
+
+which give the same value as the sum over pairs.
+
+Because only the angle of D is used, D is first scaled to fill 30 bits. With
+*m* the number of bits below the sign in the longer of D\ :sub:`I` and
+D\ :sub:`Q` (the bit length of *x* for *x* >= 0, and of -*x* - 1 for *x* <
+0), the scaled vector D' is D 2\ :sup:`29-m` when *m* <= 29 and D >> (*m* -
+29) otherwise.
 
 Four vectors then pass through one CORDIC (``IN_W`` = 30,
 ``ANGLE_W`` = 16, described below): C(*p* - 1), C(*p*) and C(*p* + 1), each
@@ -198,36 +214,62 @@ true peak for rectangular symbols. With *lo* = min(*a*\ :sub:`-1`,
 Residual frequency
 ~~~~~~~~~~~~~~~~~~
 
-*v*\ :sub:`s` is the phase advance over one segment (16 decimated samples).
-With the rotation bin *b*\ :sub:`s` (*b* read as a signed 8-bit value, so bins
-128 to 255 are negative) the total frequency is
+*v*\ :sub:`s` is the phase advance over *N* / 2 decimated samples, so the
+residual after the rotation is 2 *v*\ :sub:`s` / *N* in 2\ :sup:`-16` turn per
+decimated sample. With the rotation bin *b*\ :sub:`s` (*b* read as a signed
+8-bit value, so bins 128 to 255 are negative) the total frequency is *F* / *L*
+in 2\ :sup:`-20` turn per decimated sample, where
 
-    *f* = *v*\ :sub:`s` + 4096 *b*\ :sub:`s`
+    *F* = 8 *v*\ :sub:`s` + 4096 *L* *b*\ :sub:`s`, 27-bit signed
 
-in 2\ :sup:`-20` turn per decimated sample. In NCO word units (2\ :sup:`-32`
-turn per input sample) that is *f* 4096 / *R*, rounded half away from zero:
+In NCO word units (2\ :sup:`-32` turn per input sample) that is *F* 4096 /
+(*L* *R*), rounded half away from zero:
 
-    *g* = (\|*f*\| 4096 + *R* / 2) / *R* (integer division)
+    *g* = (\|*F*\| 4096 + ⌊*L* *R* / 2⌋) / (*L* *R*) (integer division)
 
-and ``resid_freq`` = *g* with the sign of *f*. The division uses the shared
-divider. The estimate is unambiguous for a residual below 1/32 of the
-decimated rate after the rotation, but the coherent sum over 256 samples
-already fades at a residual of about 1/256 of that rate.
+and ``resid_freq`` = *g* with the sign of *F*. The division uses the shared
+divider.
+
+The estimate is unambiguous while the residual after the rotation stays below
+1 / *N* cycle per decimated sample, which is where the coherent sum C has its
+first null, so every carrier that the scan can find lies inside that range.
+The acquisition's rotation bin leaves at most half a bin (1/512 cycle per
+decimated sample), which is half the range at *L* = 64.
 
 Carrier angle
 ~~~~~~~~~~~~~
 
 ``angle`` is the carrier phase relative to the NCO at the preamble start
-``toa``, in 2\ :sup:`-16` turn:
+``toa``, in 2\ :sup:`-16` turn. With
 
-    ``angle`` = (*u* + 256 ((*b* (*f0* + *p*)) mod 256) - ((*v*\ :sub:`s` (*N* - 1) + 16) >> 5) + ((``resid_freq`` *φ* + 2\ :sup:`21`) >> 22)) mod 2\ :sup:`16`
+    *t* = (\|*v*\ :sub:`s`\| + 2 *L*) / (4 *L*) (integer division)
+
+negated when *v*\ :sub:`s` < 0, it is
+
+    ``angle`` = (*u* + 256 ((*b* (*f0* + *p*)) mod 256) - *v*\ :sub:`s` + *t* + ((``resid_freq`` *φ* + 2\ :sup:`21`) >> 22)) mod 2\ :sup:`16`
 
 *u* is the phase of the coherent sum, which is the phase at the centre of the
 reference. The second term undoes the rotation, whose phase is zero at local
-sample 0. The third moves the phase back to the first reference sample with
-the segment frequency, and the fourth moves it on by *φ* with the residual
-frequency, so that it refers to ``toa`` like the NCO phase in the tracking
-bank.
+sample 0. The third and fourth move the phase back to the first reference
+sample, that is by the phase advance over (*N* - 1) / 2 samples, which is
+*v*\ :sub:`s` (*N* - 1) / *N* with *t* the rounded *v*\ :sub:`s` / *N*. The
+fifth moves it on by *φ* with the residual frequency, so that it refers to
+``toa`` like the NCO phase in the tracking bank. *t* also uses the shared
+divider.
+
+Floating-point form
+~~~~~~~~~~~~~~~~~~~
+
+The floating-point twin forms the same D from unquantized segment sums and
+takes
+
+    *ω* = arg(D) / (π *N*) cycle per decimated sample, bin rotation excluded
+
+    residual frequency = *ω* 28.125 MHz / *R*
+
+    carrier phase = arg(C(*p*)) / 2π - *ω* (*N* - 1) / 2 turn
+
+with arg() the exact angle in radians, and *N* = 4 *L* as above.
 
 C/N0
 ~~~~
