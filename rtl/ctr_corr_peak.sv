@@ -1,4 +1,4 @@
-// Correlator peak search, noise sum and segment phase vector
+// Correlator peak search, noise sum and phase vector
 
 `include "ctr_assert.svh"
 
@@ -10,7 +10,7 @@ module ctr_corr_peak
     parameter int unsigned SUM_W = SEG_W + 4,
     parameter int unsigned POWER_W = 2 * SUM_W - 2,
     parameter int unsigned NOISE_W = POWER_W + OFFSET_W,
-    parameter int unsigned VECTOR_W = 2 * SEG_W + 2
+    parameter int unsigned VECTOR_W = 2 * SEG_W + 8
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -43,12 +43,30 @@ module ctr_corr_peak
     output logic        [  OFFSET_W:0] noise_count_o
 );
 
-  localparam int unsigned MULT_LATENCY = 5;
+  // Every multiply takes a stage more than its digit split needs, so that a
+  // copy of the operands, not the accumulator itself, drives the digit products.
+  localparam int unsigned MULT_LATENCY = 6;
   localparam int unsigned PRODUCT_LATENCY = MULT_LATENCY + 1;
   localparam int unsigned OFFSETS = 2 ** OFFSET_W;
   localparam int unsigned NOISE_GAP = 5;
-  localparam int unsigned PRODUCT_W = 2 * SEG_W;
+  localparam int unsigned RUN_W = SEG_W + 6;
+  localparam int unsigned PRODUCT_W = SEG_W + RUN_W;
   localparam int unsigned POWER_HALF = POWER_W / 2;
+  localparam int unsigned ADD_W = RUN_W;
+  localparam int unsigned ADD_LOW_W = ADD_W / 2;
+
+  // Add two running values, the upper half chosen by the lower carry
+  // A plain add gives a ripple adder here that leaves too little slack in the
+  // whole design.
+  function automatic logic [ADD_W-1:0] add_split(logic [ADD_W-1:0] a, logic [ADD_W-1:0] b);
+    logic [ADD_LOW_W:0] low;
+    logic [ADD_W-ADD_LOW_W-1:0] high_zero;
+    logic [ADD_W-ADD_LOW_W-1:0] high_one;
+    low = {1'b0, a[ADD_LOW_W-1:0]} + {1'b0, b[ADD_LOW_W-1:0]};
+    high_zero = a[ADD_W-1:ADD_LOW_W] + b[ADD_W-1:ADD_LOW_W];
+    high_one = a[ADD_W-1:ADD_LOW_W] + b[ADD_W-1:ADD_LOW_W] + 1'b1;
+    return {low[ADD_LOW_W] ? high_one : high_zero, low[ADD_LOW_W-1:0]};
+  endfunction
 
   // Accumulate the coherent sum of an offset
   logic signed [   SUM_W-1:0] acc_i_q;
@@ -59,8 +77,12 @@ module ctr_corr_peak
   logic        [OFFSET_W-1:0] sum_step_q;
   logic                       sum_last_q;
 
-  assign next_i = (seg_index_i == 4'd0) ? SUM_W'(seg_i_i) : acc_i_q + SUM_W'(seg_i_i);
-  assign next_q = (seg_index_i == 4'd0) ? SUM_W'(seg_q_i) : acc_q_q + SUM_W'(seg_q_i);
+  assign next_i = (seg_index_i == 4'd0) ? SUM_W'(seg_i_i) : SUM_W'(add_split(
+      ADD_W'(acc_i_q), ADD_W'(seg_i_i)
+  ));
+  assign next_q = (seg_index_i == 4'd0) ? SUM_W'(seg_q_i) : SUM_W'(add_split(
+      ADD_W'(acc_q_q), ADD_W'(seg_q_i)
+  ));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -301,121 +323,118 @@ module ctr_corr_peak
     end
   end
 
-  // Capture the neighbours' sums and the peak's segments
-  logic signed [SEG_W-1:0] peak_seg_i_q  [SEGMENTS];
-  logic signed [SEG_W-1:0] peak_seg_q_q  [SEGMENTS];
-  logic signed [  SEG_W:0] peak_seg_nq_q [SEGMENTS];
-  logic signed [SUM_W-1:0] refine_i_q    [       3];
-  logic signed [SUM_W-1:0] refine_q_q    [       3];
+  // Capture the neighbours' sums
+  logic signed [SUM_W-1:0] refine_i_q    [3];
+  logic signed [SUM_W-1:0] refine_q_q    [3];
   logic                    refine_last_q;
+  logic                    sums_done_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       refine_last_q <= 1'b0;
+      sums_done_q   <= 1'b0;
     end else begin
       refine_last_q <= refine_i && seg_valid_i && seg_last_i;
+      if (job_start_i) begin
+        sums_done_q <= 1'b0;
+      end else if (refine_last_q) begin
+        sums_done_q <= 1'b1;
+      end
     end
   end
 
+  // Take each sum from the accumulator in the cycle after its last segment
   always_ff @(posedge clk_i) begin
-    if (refine_i && seg_valid_i) begin
-      if (seg_step_i == OFFSET_W'(1)) begin
-        peak_seg_i_q[seg_index_i]  <= seg_i_i;
-        peak_seg_q_q[seg_index_i]  <= seg_q_i;
-        peak_seg_nq_q[seg_index_i] <= -(SEG_W + 1)'(seg_q_i);
-      end
-      if (seg_index_i == 4'd15) begin
-        refine_i_q[2'(seg_step_i)] <= next_i;
-        refine_q_q[2'(seg_step_i)] <= next_q;
-      end
+    if (refine_i && sum_valid_q) begin
+      refine_i_q[2'(sum_step_q)] <= acc_i_q;
+      refine_q_q[2'(sum_step_q)] <= acc_q_q;
     end
   end
 
   assign sum_i_o = refine_i_q;
   assign sum_q_o = refine_q_q;
 
-  // Multiply neighbouring segments, one pair a cycle
-  logic                        pair_active_q;
-  logic        [          3:0] pair_index_q;
-  logic signed [PRODUCT_W-1:0] product_ii;
-  logic signed [PRODUCT_W-1:0] product_qq;
-  logic signed [PRODUCT_W-1:0] product_iq;
-  logic signed [  PRODUCT_W:0] product_nqi;
-  logic                        product_valid_q[PRODUCT_LATENCY];
-  logic                        product_last_q [PRODUCT_LATENCY];
+  // Run the distance-weighted sums over the peak's segments as they pass. The
+  // weighted sum trails the plain one by a cycle, so each takes one add.
+  logic                    peak_seg;
+  logic                    peak_first;
+  logic signed [SUM_W-1:0] prefix_i_q;
+  logic signed [SUM_W-1:0] prefix_q_q;
+  logic signed [RUN_W-1:0] run_i_q;
+  logic signed [RUN_W-1:0] run_q_q;
+  logic signed [SEG_W-1:0] held_i_q;
+  logic signed [SEG_W-1:0] held_q_q;
+  logic signed [  SEG_W:0] held_ni_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pair_active_q <= 1'b0;
-      pair_index_q  <= '0;
-    end else if (refine_last_q) begin
-      pair_active_q <= 1'b1;
-      pair_index_q  <= '0;
-    end else if (pair_active_q) begin
-      pair_index_q <= pair_index_q + 1'b1;
-      if (pair_index_q == 4'd14) begin
-        pair_active_q <= 1'b0;
-      end
+  assign peak_seg   = refine_i && seg_valid_i && seg_step_i == OFFSET_W'(1);
+  assign peak_first = seg_index_i == 4'd0;
+
+  always_ff @(posedge clk_i) begin
+    if (peak_seg) begin
+      prefix_i_q <= peak_first ? SUM_W'(seg_i_i) : SUM_W'(add_split(
+          ADD_W'(prefix_i_q), ADD_W'(seg_i_i)
+      ));
+      prefix_q_q <= peak_first ? SUM_W'(seg_q_i) : SUM_W'(add_split(
+          ADD_W'(prefix_q_q), ADD_W'(seg_q_i)
+      ));
+      run_i_q <= peak_first ? '0 : add_split(run_i_q, RUN_W'(prefix_i_q));
+      run_q_q <= peak_first ? '0 : add_split(run_q_q, RUN_W'(prefix_q_q));
+      held_i_q <= seg_i_i;
+      held_q_q <= seg_q_i;
+      held_ni_q <= -(SEG_W + 1)'(seg_i_i);
     end
   end
 
-  // Register the pair's operands
-  logic signed [SEG_W-1:0] pair_i_q;
-  logic signed [SEG_W-1:0] pair_q_q;
-  logic signed [  SEG_W:0] pair_nq_q;
-  logic signed [SEG_W-1:0] pair_next_i_q;
-  logic signed [SEG_W-1:0] pair_next_q_q;
-
-  always_ff @(posedge clk_i) begin
-    pair_i_q      <= peak_seg_i_q[pair_index_q];
-    pair_q_q      <= peak_seg_q_q[pair_index_q];
-    pair_nq_q     <= peak_seg_nq_q[pair_index_q];
-    pair_next_i_q <= peak_seg_i_q[pair_index_q+1'b1];
-    pair_next_q_q <= peak_seg_q_q[pair_index_q+1'b1];
-  end
+  // Multiply each segment by the conjugate of its weighted sum
+  logic signed [PRODUCT_W-1:0] product_ii;
+  logic signed [PRODUCT_W-1:0] product_qq;
+  logic signed [PRODUCT_W-1:0] product_qi;
+  logic signed [  PRODUCT_W:0] product_niq;
+  logic                        product_valid_q[PRODUCT_LATENCY];
+  logic                        product_last_q [PRODUCT_LATENCY];
 
   ctr_mult #(
       .A_W    (SEG_W),
-      .B_W    (SEG_W),
+      .B_W    (RUN_W),
       .LATENCY(MULT_LATENCY)
   ) u_product_ii (
       .clk_i(clk_i),
-      .a_i  (pair_i_q),
-      .b_i  (pair_next_i_q),
+      .a_i  (held_i_q),
+      .b_i  (run_i_q),
       .p_o  (product_ii)
   );
 
   ctr_mult #(
       .A_W    (SEG_W),
-      .B_W    (SEG_W),
+      .B_W    (RUN_W),
       .LATENCY(MULT_LATENCY)
   ) u_product_qq (
       .clk_i(clk_i),
-      .a_i  (pair_q_q),
-      .b_i  (pair_next_q_q),
+      .a_i  (held_q_q),
+      .b_i  (run_q_q),
       .p_o  (product_qq)
   );
 
   ctr_mult #(
       .A_W    (SEG_W),
-      .B_W    (SEG_W),
+      .B_W    (RUN_W),
       .LATENCY(MULT_LATENCY)
-  ) u_product_iq (
+  ) u_product_qi (
       .clk_i(clk_i),
-      .a_i  (pair_i_q),
-      .b_i  (pair_next_q_q),
-      .p_o  (product_iq)
+      .a_i  (held_q_q),
+      .b_i  (run_i_q),
+      .p_o  (product_qi)
   );
 
   ctr_mult #(
       .A_W    (SEG_W + 1),
-      .B_W    (SEG_W),
+      .B_W    (RUN_W),
       .LATENCY(MULT_LATENCY)
-  ) u_product_nqi (
+  ) u_product_niq (
       .clk_i(clk_i),
-      .a_i  (pair_nq_q),
-      .b_i  (pair_next_i_q),
-      .p_o  (product_nqi)
+      .a_i  (held_ni_q),
+      .b_i  (run_q_q),
+      .p_o  (product_niq)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -425,8 +444,8 @@ module ctr_corr_peak
         product_last_q[s]  <= 1'b0;
       end
     end else begin
-      product_valid_q[0] <= pair_active_q;
-      product_last_q[0]  <= pair_active_q && pair_index_q == 4'd14;
+      product_valid_q[0] <= peak_seg;
+      product_last_q[0]  <= peak_seg && seg_index_i == 4'd15;
       for (int unsigned s = 1; s < PRODUCT_LATENCY; s++) begin
         product_valid_q[s] <= product_valid_q[s-1];
         product_last_q[s]  <= product_last_q[s-1];
@@ -450,7 +469,7 @@ module ctr_corr_peak
   ) u_vector_i (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .clear_i(refine_last_q),
+      .clear_i(job_start_i),
       .add_i  (product_add),
       .a_i    ((PRODUCT_W + 1)'(product_ii)),
       .b_i    ((PRODUCT_W + 1)'(product_qq)),
@@ -464,10 +483,10 @@ module ctr_corr_peak
   ) u_vector_q (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .clear_i(refine_last_q),
+      .clear_i(job_start_i),
       .add_i  (product_add),
-      .a_i    ((PRODUCT_W + 1)'(product_iq)),
-      .b_i    (product_nqi),
+      .a_i    ((PRODUCT_W + 1)'(product_qi)),
+      .b_i    (product_niq),
       .sum_o  (vector_q)
   );
 
@@ -497,7 +516,7 @@ module ctr_corr_peak
     if (!rst_ni) begin
       refine_done_q <= 1'b0;
     end else begin
-      refine_done_q <= vector_done_q && noise_done_q && !job_start_i;
+      refine_done_q <= vector_done_q && noise_done_q && sums_done_q && !job_start_i;
     end
   end
 
@@ -514,7 +533,8 @@ module ctr_corr_peak
   `CTR_ASSERT(square_range_a, square_valid_q[MULT_LATENCY-1] |-> squares_fit)
   `CTR_ASSERT(power_spacing_a, power_valid_q |-> !compare_valid_q)
   `CTR_ASSERT(refine_step_a, refine_i && seg_valid_i |-> seg_step_i < OFFSET_W'(3))
-  `CTR_ASSERT(noise_before_refine_a, refine_done_q |-> !noise_active_q && !pair_active_q)
+  `CTR_ASSERT(noise_before_refine_a, refine_done_q |-> !noise_active_q && !product_add)
+  `CTR_ASSERT(peak_in_order_a, peak_seg && !peak_first |-> $past(peak_seg))
   // verilator lint_on SYNCASYNCNET
 
 endmodule

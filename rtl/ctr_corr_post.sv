@@ -9,7 +9,7 @@ module ctr_corr_post
     parameter int unsigned SUM_W = SAMPLE_W + 9,
     parameter int unsigned POWER_W = 2 * SUM_W - 2,
     parameter int unsigned NOISE_W = POWER_W + OFFSET_W,
-    parameter int unsigned VECTOR_W = 2 * SUM_W - 6
+    parameter int unsigned VECTOR_W = 2 * SUM_W
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -56,7 +56,8 @@ module ctr_corr_post
   localparam int unsigned DIV_D_W = SUM_W;
   localparam int unsigned DIV_LATENCY = 2 * DIV_N_W;
   localparam int unsigned MULT_LATENCY = 3;
-  localparam int unsigned FREQ_W = 21;
+  localparam int unsigned FREQ_W = 27;
+  localparam int unsigned SPAN_W = 18;
   localparam int unsigned STEP_W = 8;
   localparam logic signed [15:0] DB_PER_OCTAVE = 16'sd12330;
   localparam logic [15:0] DB_RATE = 16'd19070;
@@ -65,6 +66,7 @@ module ctr_corr_post
   localparam int unsigned STEP_ARITH = 3;
   localparam int unsigned STEP_LOG2_SUM = LOG2_LATENCY + 5;
   localparam int unsigned STEP_CN0 = STEP_LOG2_SUM + MULT_LATENCY;
+  localparam int unsigned STEP_MAGNITUDES = CORDIC_LATENCY + 3;
   localparam int unsigned STEP_VECTORS = CORDIC_LATENCY + 4;
   localparam int unsigned STEP_FEED = STEP_VECTORS + 1;
   localparam int unsigned STEP_DIVIDE = STEP_FEED + MULT_LATENCY;
@@ -89,6 +91,20 @@ module ctr_corr_post
       end
     end
   end
+
+  // Add two words, the upper half chosen by the lower carry
+  localparam int unsigned ADD_W = 33;
+  localparam int unsigned ADD_LOW_W = 16;
+
+  function automatic logic [ADD_W-1:0] add_split(logic [ADD_W-1:0] a, logic [ADD_W-1:0] b);
+    logic [ADD_LOW_W:0] low;
+    logic [ADD_W-ADD_LOW_W-1:0] high_zero;
+    logic [ADD_W-ADD_LOW_W-1:0] high_one;
+    low = {1'b0, a[ADD_LOW_W-1:0]} + {1'b0, b[ADD_LOW_W-1:0]};
+    high_zero = a[ADD_W-1:ADD_LOW_W] + b[ADD_W-1:ADD_LOW_W];
+    high_one = a[ADD_W-1:ADD_LOW_W] + b[ADD_W-1:ADD_LOW_W] + 1'b1;
+    return {low[ADD_LOW_W] ? high_one : high_zero, low[ADD_LOW_W-1:0]};
+  endfunction
 
   function automatic logic at_step(input logic [STEP_W-1:0] step, input int unsigned wanted);
     return 32'(step) == wanted;
@@ -222,13 +238,26 @@ module ctr_corr_post
   );
 
   // Add the first two logarithms and subtract the rest
+  // The step decode is registered a cycle ahead, to keep it off the add.
+  logic                      delta_first_q;
+  logic                      delta_plus_q;
   logic signed [DELTA_W-1:0] delta_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      delta_first_q <= 1'b0;
+      delta_plus_q  <= 1'b0;
+    end else begin
+      delta_first_q <= active_q && at_step(step_q, LOG2_LATENCY - 1);
+      delta_plus_q  <= active_q && at_step(step_q, LOG2_LATENCY);
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (active_q && log2_valid_out) begin
-      if (at_step(step_q, LOG2_LATENCY)) begin
+      if (delta_first_q) begin
         delta_q <= DELTA_W'(log2_out);
-      end else if (at_step(step_q, LOG2_LATENCY + 1)) begin
+      end else if (delta_plus_q) begin
         delta_q <= delta_q + DELTA_W'(log2_out);
       end else begin
         delta_q <= delta_q - DELTA_W'(log2_out);
@@ -303,11 +332,45 @@ module ctr_corr_post
       .p_o  (phase_product)
   );
 
+  // Scale the bin and R by the preamble preamble_len
+  logic        [       6:0] preamble_len;
+  logic signed [      15:0] bin_product;
+  logic signed [      17:0] span_product;
+  logic signed [      15:0] bin_scaled_q;
+  logic        [SPAN_W-1:0] span_q;
+
+  assign preamble_len = ref_count_i[8:2];
+
+  ctr_mult #(
+      .A_W    (8),
+      .B_W    (8),
+      .LATENCY(MULT_LATENCY)
+  ) u_bin_scale (
+      .clk_i(clk_i),
+      .a_i  ($signed(bin_i)),
+      .b_i  ($signed({1'b0, preamble_len})),
+      .p_o  (bin_product)
+  );
+
+  ctr_mult #(
+      .A_W    (8),
+      .B_W    (10),
+      .LATENCY(MULT_LATENCY)
+  ) u_span (
+      .clk_i(clk_i),
+      .a_i  ($signed({1'b0, preamble_len})),
+      .b_i  ($signed({1'b0, decim_i})),
+      .p_o  (span_product)
+  );
+
   always_ff @(posedge clk_i) begin
     if (active_q && at_step(step_q, STEP_ARITH)) begin
+      bin_scaled_q <= bin_product;
+      span_q <= span_product;
       phase_back_q <= phase_product[7:0];
-      base_low_q <= {1'b0, first_time_i[31-TOA_FRAC_W:0], TOA_FRAC_W'(0)} +
-                    33'(row_product <<< TOA_FRAC_W);
+      base_low_q <= add_split(
+          {1'b0, first_time_i[31-TOA_FRAC_W:0], TOA_FRAC_W'(0)}, 33'(row_product <<< TOA_FRAC_W)
+      );
       base_high_q <= first_time_i[TIME_W-1:32-TOA_FRAC_W];
     end
     if (active_q && at_step(step_q, STEP_ARITH + 1)) begin
@@ -322,19 +385,25 @@ module ctr_corr_post
   logic                      fall_positive_q;
   logic                      right_higher_q;
   logic signed [ FREQ_W-1:0] freq_q;
+  logic        [  ANGLE_W:0] vector_abs_q;
+  logic        [ANGLE_W-1:0] angle_q;
   logic                      edge_q;
   logic signed [ANGLE_W-1:0] vector_signed;
 
   assign vector_signed = $signed(vector_angle_q);
 
   always_ff @(posedge clk_i) begin
-    if (active_q && at_step(step_q, STEP_VECTORS)) begin
+    if (active_q && at_step(step_q, STEP_MAGNITUDES)) begin
       low_q <= (magnitude_q[0] < magnitude_q[2]) ? magnitude_q[0] : magnitude_q[2];
       spread_q <= (magnitude_q[2] >= magnitude_q[0]) ? magnitude_q[2] - magnitude_q[0] :
                                                        magnitude_q[0] - magnitude_q[2];
       right_higher_q <= magnitude_q[2] >= magnitude_q[0];
-      freq_q <= FREQ_W'(vector_signed) + (FREQ_W'($signed(bin_i)) <<< 12);
       edge_q <= peak_i == '0 || (OFFSET_W + 1)'(peak_i) + 1'b1 == offsets_i;
+    end
+    if (active_q && at_step(step_q, STEP_VECTORS)) begin
+      freq_q <= (FREQ_W'(vector_signed) <<< 3) + (FREQ_W'(bin_scaled_q) <<< 12);
+      vector_abs_q <= vector_signed[ANGLE_W-1] ? -(ANGLE_W + 1)'(vector_signed) :
+                                                 (ANGLE_W + 1)'(vector_signed);
     end
   end
 
@@ -345,15 +414,15 @@ module ctr_corr_post
     end
   end
 
-  // Scale the spread by 32 R and move the angle to the preamble start
-  logic        [ MAG_W+10:0] spread_product;
-  logic signed [ANGLE_W+9:0] centre_product;
-  logic        [ANGLE_W-1:0] angle_q;
+  // Scale the spread by 32 R
+  logic [MAG_W+10:0] spread_product;
 
+  // The spread is ready a step before the vectors, so this multiplier takes
+  // the extra stage that its fine digit split needs to meet the clock.
   ctr_mult #(
       .A_W    (MAG_W + 1),
       .B_W    (10),
-      .LATENCY(MULT_LATENCY)
+      .LATENCY(MULT_LATENCY + 1)
   ) u_spread (
       .clk_i(clk_i),
       .a_i  ($signed({1'b0, spread_q})),
@@ -361,36 +430,29 @@ module ctr_corr_post
       .p_o  (spread_product)
   );
 
-  ctr_mult #(
-      .A_W    (ANGLE_W),
-      .B_W    (10),
-      .LATENCY(MULT_LATENCY)
-  ) u_centre (
-      .clk_i(clk_i),
-      .a_i  (vector_signed),
-      .b_i  ($signed({1'b0, ref_count_i - 9'd1})),
-      .p_o  (centre_product)
-  );
-
-  always_ff @(posedge clk_i) begin
-    if (active_q && at_step(step_q, STEP_DIVIDE)) begin
-      angle_q <= peak_angle_q + {phase_back_q, 8'h00} -
-                 ANGLE_W'((centre_product + (ANGLE_W + 10)'(16)) >>> 5);
-    end
-  end
-
-  // Divide for the fraction, then for the frequency
+  // Divide for the fraction, the frequency and the angle step
   logic [        32:0] numerator_low_q;
   logic [DIV_N_W-33:0] numerator_high_q;
   logic                div_valid_q;
   logic [ DIV_N_W-1:0] div_numerator_q;
   logic [ DIV_D_W-1:0] div_denominator_q;
   logic [  FREQ_W-1:0] freq_magnitude_q;
+  logic [ DIV_N_W-1:0] freq_numerator_q;
+  logic [   ANGLE_W:0] step_numerator_q;
   logic                div_valid_out;
   logic [ DIV_N_W-1:0] div_quotient;
+
   always_ff @(posedge clk_i) begin
     if (active_q && at_step(step_q, STEP_FEED)) begin
       freq_magnitude_q <= freq_q[FREQ_W-1] ? FREQ_W'(-freq_q) : FREQ_W'(freq_q);
+    end
+  end
+
+  // Add the rounding halves of the frequency and the angle step
+  always_ff @(posedge clk_i) begin
+    if (active_q && at_step(step_q, STEP_DIVIDE)) begin
+      freq_numerator_q <= (DIV_N_W'(freq_magnitude_q) << 12) + DIV_N_W'(span_q >> 1);
+      step_numerator_q <= vector_abs_q + (ANGLE_W + 1)'({preamble_len, 1'b0});
     end
   end
 
@@ -421,8 +483,12 @@ module ctr_corr_post
         div_denominator_q <= fall_q;
       end else if (active_q && at_step(step_q, STEP_DIVIDE + 2)) begin
         div_valid_q <= 1'b1;
-        div_numerator_q <= (DIV_N_W'(freq_magnitude_q) << 12) | DIV_N_W'(decim_i >> 1);
-        div_denominator_q <= DIV_D_W'(decim_i);
+        div_numerator_q <= freq_numerator_q;
+        div_denominator_q <= DIV_D_W'(span_q);
+      end else if (active_q && at_step(step_q, STEP_DIVIDE + 3)) begin
+        div_valid_q <= 1'b1;
+        div_numerator_q <= DIV_N_W'(step_numerator_q);
+        div_denominator_q <= DIV_D_W'({preamble_len, 2'b00});
       end
     end
   end
@@ -448,6 +514,7 @@ module ctr_corr_post
   logic        [       32:0] toa_low_q;
   logic        [ TOA_W-33:0] toa_high_q;
   toa_t                      toa_q;
+  logic signed [ANGLE_W-1:0] angle_step_q;
 
   assign half_step = DIV_N_W'(decim_i) << 5;
 
@@ -463,11 +530,25 @@ module ctr_corr_post
     end
     if (active_q && at_step(step_q, STEP_FRACTION + 1)) begin
       resid_q <= freq_q[FREQ_W-1] ? -32'(div_quotient) : 32'(div_quotient);
-      toa_low_q <= {1'b0, toa_base_q[31:0]} + {1'b0, 32'(fraction_q)};
+      toa_low_q <= add_split({1'b0, toa_base_q[31:0]}, {1'b0, 32'(fraction_q)});
       toa_high_q <= toa_base_q[TOA_W-1:32] + {(TOA_W - 32) {fraction_q[15]}};
     end
     if (active_q && at_step(step_q, STEP_FRACTION + 2)) begin
       toa_q <= {toa_high_q + (TOA_W - 32)'(toa_low_q[32]), toa_low_q[31:0]};
+      angle_step_q <= vector_signed[ANGLE_W-1] ? -ANGLE_W'(div_quotient) : ANGLE_W'(div_quotient);
+    end
+  end
+
+  // Move the angle back to the first reference sample, one term a step
+  always_ff @(posedge clk_i) begin
+    if (active_q && at_step(step_q, STEP_VECTORS)) begin
+      angle_q <= peak_angle_q - vector_angle_q;
+    end
+    if (active_q && at_step(step_q, STEP_FEED)) begin
+      angle_q <= angle_q + {phase_back_q, 8'h00};
+    end
+    if (active_q && at_step(step_q, STEP_FRACTION + 3)) begin
+      angle_q <= angle_q + angle_step_q;
     end
   end
 
@@ -516,6 +597,8 @@ module ctr_corr_post
       step_q, STEP_FRACTION
   ) || at_step(
       step_q, STEP_FRACTION + 1
+  ) || at_step(
+      step_q, STEP_FRACTION + 2
   ));
   assign magnitude_window = cordic_out_window && step_q != STEP_W'(CORDIC_LATENCY + 3);
 

@@ -39,7 +39,7 @@ module ctr_correlator
   localparam int unsigned SUM_W = SEG_W + 4;
   localparam int unsigned POWER_W = 2 * SUM_W - 2;
   localparam int unsigned NOISE_W = POWER_W + OFFSET_W;
-  localparam int unsigned VECTOR_W = 2 * SEG_W + 2;
+  localparam int unsigned VECTOR_W = 2 * SEG_W + 8;
 
   typedef enum logic [2:0] {
     ST_IDLE   = 3'd0,

@@ -183,11 +183,13 @@ def correlate(job, memory):
     right = min(peak + 1, offsets - 1)
     peak_sums = segment_sums(local, ref, f0, peak)
     vi = vq = 0
-    for j in range(SEGMENTS - 1):
-        ai, aq = peak_sums[j]
-        bi, bq = peak_sums[j + 1]
-        vi += ai * bi + aq * bq
-        vq += ai * bq - aq * bi
+    for i in range(SEGMENTS):
+        for j in range(i + 1, SEGMENTS):
+            ai, aq = peak_sums[i]
+            bi, bq = peak_sums[j]
+            vi += (j - i) * (ai * bi + aq * bq)
+            vq += (j - i) * (ai * bq - aq * bi)
+    assert -(1 << 49) <= vi < (1 << 49) and -(1 << 49) <= vq < (1 << 49)
     _, mag_left = cordic(*coherent[left])
     peak_angle, mag_peak = cordic(*coherent[peak])
     _, mag_right = cordic(*coherent[right])
@@ -212,15 +214,17 @@ def correlate(job, memory):
     # Residual frequency
     b = job["bin"] if job["verify"] else 0
     b_signed = to_signed(b, 8)
-    f = vector_signed + 4096 * b_signed
-    g = divide(abs(f) * 4096 + decim // 2, decim, 40)
+    f = 8 * vector_signed + 4096 * length * b_signed
+    g = divide(abs(f) * 4096 + length * decim // 2, length * decim, 40)
     resid = -g if f < 0 else g
 
     # Carrier angle
     back = (b * (f0 + peak)) % 256
     slip = (resid * fraction + (1 << 21)) >> 22
-    angle = (peak_angle + 256 * back - ((vector_signed * (n_ref - 1) + 16) >> 5)
-             + slip) % (1 << 16)
+    t = divide(abs(vector_signed) + 2 * length, 4 * length, 40)
+    if vector_signed < 0:
+        t = -t
+    angle = (peak_angle + 256 * back - vector_signed + t + slip) % (1 << 16)
 
     # C/N0
     noise = 0
