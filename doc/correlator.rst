@@ -351,12 +351,13 @@ Job time
 
 Times are counted from the cycle in which the job handshake completes to the
 first cycle in which the result is valid on its stream. A job without
-correlation takes 3 cycles. A correlated job takes *W* + 16 *M* + 246 cycles
-when ``rd_ready_i`` stays high and read data returns 2 cycles after the
-request, as from the window memory. Every cycle in which it holds back a
-pending read adds one. With 64 offsets that is 1,430 cycles, so up to 618
-cycles of read stalls fit in the 2,048-cycle budget. Waiting for a full
-result register adds its wait.
+correlation takes 3 cycles. A correlated job takes *W* + 16 *M* + 224 cycles
+for *M* up to 53, and *W* + 17 *M* + 171 cycles from 53 on, where the noise
+sum finishes after the refine pass. This holds when ``rd_ready_i`` stays high
+and read data returns 2 cycles after the request, as from the window memory.
+Every cycle in which it holds back a pending read adds one. With 64 offsets
+that is 1,419 cycles, so up to 629 cycles of read stalls fit in the
+2,048-cycle budget. Waiting for a full result register adds its wait.
 
 Shared arithmetic
 -----------------
