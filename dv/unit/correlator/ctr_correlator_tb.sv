@@ -38,6 +38,7 @@ module ctr_correlator_tb;
   int unsigned                read_ready_percent;
   int unsigned                result_ready_percent;
   int unsigned                reset_at;
+  bit                         check_time;
 
   initial begin
     $readmemh({VECTOR_DIR, "/corr_mem.hex"}, memory);
@@ -54,6 +55,7 @@ module ctr_correlator_tb;
     if (!$value$plusargs("RESET_AT=%d", reset_at)) begin
       reset_at = 0;
     end
+    check_time = $test$plusargs("CHECK_TIME");
     $display("tb: %0d tracking and %0d verification jobs, read ready %0d%%, result ready %0d%%",
              TRK_JOBS, VER_JOBS, read_ready_percent, result_ready_percent);
   end
@@ -159,6 +161,20 @@ module ctr_correlator_tb;
                          cycle >= 32'(ver_entries[ver_next] >> (8 + JOB_W));
   assign ver_job = ver_next < VER_JOBS ? corr_job_t'(ver_entries[ver_next][JOB_W-1:0]) : '0;
 
+  // Job time without stalls, from the words read and the offsets
+  function automatic int unsigned offsets_of(corr_job_t job);
+    int unsigned offsets;
+    offsets = 32'(job.close.window.cfg.offsets);
+    return (offsets < 1) ? 1 : (offsets > 64) ? 64 : offsets;
+  endfunction
+
+  function automatic int unsigned job_time(int unsigned words, int unsigned offsets);
+    if (words == 0) begin
+      return 3;
+    end
+    return (offsets <= 53) ? words + 16 * offsets + 224 : words + 17 * offsets + 171;
+  endfunction
+
   // Track the job in progress: its stream, start cycle and reads
   logic        job_busy;
   logic        job_verify;
@@ -166,6 +182,7 @@ module ctr_correlator_tb;
   int unsigned job_start;
   int unsigned job_reads;
   int unsigned job_words;
+  int unsigned job_offsets;
   int unsigned max_cycles;
   int unsigned errors;
   int unsigned priority_cases;
@@ -188,6 +205,7 @@ module ctr_correlator_tb;
       job_index <= 0;
       job_start <= 0;
       job_words <= 0;
+      job_offsets <= 0;
       max_cycles <= 0;
       priority_cases <= 0;
       trk_valid_prev <= 1'b0;
@@ -215,25 +233,33 @@ module ctr_correlator_tb;
         $display("tb: %s job %0d done in %0d cycles with %0d reads",
                  job_verify ? "verification" : "tracking", job_index, cycle - job_start,
                  reads - job_reads);
+        if (check_time && cycle - job_start != job_time(job_words, job_offsets)) begin
+          errors++;
+          $error("tb: %s job %0d took %0d cycles, the specification gives %0d",
+                 job_verify ? "verification" : "tracking", job_index, cycle - job_start, job_time(
+                 job_words, job_offsets));
+        end
       end
 
       if (trk_job_valid && trk_job_ready) begin
         if (ver_job_valid) begin
           priority_cases <= priority_cases + 1;
         end
-        job_busy   <= 1'b1;
+        job_busy <= 1'b1;
         job_verify <= 1'b0;
-        job_index  <= trk_next;
-        job_start  <= cycle;
-        job_words  <= 32'(trk_entries[trk_next][JOB_W+:8]);
-        trk_next   <= trk_next + 1;
+        job_index <= trk_next;
+        job_start <= cycle;
+        job_words <= 32'(trk_entries[trk_next][JOB_W+:8]);
+        job_offsets <= offsets_of(trk_job);
+        trk_next <= trk_next + 1;
       end else if (ver_job_valid && ver_job_ready) begin
-        job_busy   <= 1'b1;
+        job_busy <= 1'b1;
         job_verify <= 1'b1;
-        job_index  <= ver_next;
-        job_start  <= cycle;
-        job_words  <= 32'(ver_entries[ver_next][JOB_W+:8]);
-        ver_next   <= ver_next + 1;
+        job_index <= ver_next;
+        job_start <= cycle;
+        job_words <= 32'(ver_entries[ver_next][JOB_W+:8]);
+        job_offsets <= offsets_of(ver_job);
+        ver_next <= ver_next + 1;
       end
     end
   end
