@@ -1,5 +1,5 @@
 # Correlator frequency magnitude register, fault M15
-# Equivalent: freq_magnitude_q is read only at STEP_DIVIDE + 2, and freq_q, its only source, is loaded at STEP_VECTORS and holds from STEP_FEED until that read, so reloading it in every active cycle gives the same value at the read.
+# Equivalent: freq_magnitude_q is read only at STEP_DIVIDE, and freq_q, its only source, is loaded at STEP_VECTORS and holds from STEP_FEED until that read, so reloading it in every active cycle gives the same value at the read.
 
 # Start every register from its reset value, then cut out the shared arithmetic
 # as ports, so that only the step logic of the post unit is compared
@@ -21,12 +21,14 @@ flatten
 expose -evert ctr_corr_post/t:ctr_*
 opt_clean
 
-# Keep the step counter, the frequency and its magnitude in one partition
+# Keep the step counter, the frequency, its magnitude and its numerator in one partition
 [match *]
 gold-nomatch *freq_magnitude_q*
 gate-nomatch *freq_magnitude_q*
 gold-nomatch *freq_q*
 gate-nomatch *freq_q*
+gold-nomatch *freq_numerator_q*
+gate-nomatch *freq_numerator_q*
 gold-nomatch *step_q*
 gate-nomatch *step_q*
 gold-nomatch *active_q*
