@@ -236,6 +236,14 @@ def build(seed):
         b.add_peak_at(peak, 50, "ver", 60000, b.pool_buffer(), b.rng.randrange(64, 257), 10,
                       b.rng.randrange(32, 65), first_row=b.rng.randrange(0, 73), bin_=bin_,
                       freq=model.to_signed(bin_, 8) / 256 + b.rng.uniform(-0.001, 0.001))
+
+    # Short preambles, whose phase vector spans two segments or a part of the second
+    b.add("trk", 70000, b.pool_buffer(), 64, 16, 8, position=6.0, freq=0.01,
+          amplitude=20000.0, sigma=50.0)
+    b.add("trk", 70000, b.pool_buffer(), 96, 16, 5, position=4.3, freq=-0.006,
+          amplitude=8000.0, sigma=200.0)
+    b.add("ver", 70000, b.pool_buffer(), 128, 24, 13, position=9 + 7.6,
+          freq=-3 / 256 - 0.004, bin_=253, first_row=9, amplitude=6000.0)
     return b
 
 
