@@ -234,7 +234,9 @@ The estimate is unambiguous while the residual after the rotation stays below
 1 / *N* cycle per decimated sample, which is where the coherent sum C has its
 first null, so every carrier that the scan can find lies inside that range.
 The acquisition's rotation bin leaves at most half a bin (1/512 cycle per
-decimated sample), which is half the range at *L* = 64.
+decimated sample), which is half the range at *L* = 64. With *L* of 4 or
+less the reference fits in segment 0, D is 0 and ``resid_freq`` has no
+meaning, although it still follows the rules above.
 
 Carrier angle
 ~~~~~~~~~~~~~
