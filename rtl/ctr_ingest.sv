@@ -22,6 +22,7 @@ module ctr_ingest
 
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned COUNT_W = PTR_W + 1;
+  localparam int unsigned COUNT_LOW_W = 16;
 
   iq_in_t                     fifo_q      [DEPTH];
   logic         [  PTR_W-1:0] write_ptr_q;
@@ -72,9 +73,15 @@ module ctr_ingest
       latest_q    <= '0;
     end else begin
       phase_q <= phase_q + 4'd1;
+      // Count in two parts, so the transfer only enables the adds and never
+      // enters a 48-bit carry chain from the port
       if (push) begin
         write_ptr_q <= write_ptr_q + PTR_W'(1);
-        accepted_q  <= accepted_q + TIME_W'(1);
+        accepted_q[COUNT_LOW_W-1:0] <= accepted_q[COUNT_LOW_W-1:0] + COUNT_LOW_W'(1);
+        if (&accepted_q[COUNT_LOW_W-1:0]) begin
+          accepted_q[TIME_W-1:COUNT_LOW_W] <= accepted_q[TIME_W-1:COUNT_LOW_W] +
+              (TIME_W - COUNT_LOW_W)'(1);
+        end
       end
       if (pop) begin
         read_ptr_q <= read_ptr_q + PTR_W'(1);
