@@ -19,6 +19,45 @@ BUSY = re.compile(r"load: window (\d+) samples (\d+) to (\d+), engine busy .*\((
 T4 = re.compile(r"load: T4 over (\d+) capture jobs under load: worst ([\d.]+) ms, mean ([\d.]+) ms")
 MISSED = re.compile(r"load: windows without their record: (\d+) channels short, (\d+) sequence gaps")
 SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed", re.M)
+MEASURED = re.compile(r"load: measured samples (\d+) to (\d+)")
+RESULT = re.compile(r"load: result client (\d+) cycles (\d+) sample (\d+)")
+T4_JOB = re.compile(r"load: capture job .* T4 ([\d.]+) ms under load")
+SAMPLES_PER_MS = 28_125
+SHARE_LIMIT = 0.05
+T4_LIMIT_MS = 20.0
+
+
+def sliding_shares(text, weights, span_ms, step_ms):
+    """Worst share error of each client over every span_ms window, in step_ms steps."""
+    measured = MEASURED.search(text)
+    results = [(int(s), int(c), int(n)) for c, n, s in RESULT.findall(text)]
+    if not measured or not results:
+        return None
+    first, last = int(measured.group(1)), int(measured.group(2))
+    span, step = span_ms * SAMPLES_PER_MS, step_ms * SAMPLES_PER_MS
+    targets = [w / sum(weights) for w in weights]
+    worst = [0.0] * len(weights)
+    count = 0
+    for start in range(first, last - span + 1, step):
+        busy = [0] * len(weights)
+        for sample, client, cycles in results:
+            if start <= sample < start + span:
+                busy[client] += cycles
+        total = sum(busy)
+        count += 1
+        for client, target in enumerate(targets):
+            share = busy[client] / total if total else 0.0
+            worst[client] = max(worst[client], abs(share - target) / target)
+    return (count, worst) if count else None
+
+
+def t4_spread(text):
+    """Worst, mean and percentiles of the capture jobs' T4 under load, in ms."""
+    values = sorted(float(v) for v in T4_JOB.findall(text))
+    if not values:
+        return None
+    pick = lambda q: values[min(len(values) - 1, int(q * len(values)))]
+    return len(values), values[-1], sum(values) / len(values), pick(0.5), pick(0.9), pick(0.99)
 
 
 def run(command, log_path, label):
@@ -39,7 +78,8 @@ def run(command, log_path, label):
                 first = first or now
                 last = now
                 print(f"load {label}: {line.strip()} ({now[0] - started:.0f} s)", flush=True)
-            elif "load:" in line and "sample" not in line[:20]:
+            elif "load:" in line and "sample" not in line[:20] and not line.startswith(
+                    ("load: result", "load: capture job")):
                 print(f"load {label}: {line.strip()}", flush=True)
         process.wait()
     rate = None
@@ -60,6 +100,18 @@ def summarize(label, log_path, returncode, rate, seconds):
     shares = SHARE.findall(text)
     for window, client, _cycles, share, target, error in shares:
         lines.append(f"  {window:>6}  {client:>6}  {share:<8} {target:<8} {error:>6}%")
+    weights = [int(w) for w in label.split(":")]
+    sliding = sliding_shares(text, weights, 100, 1)
+    if sliding:
+        count, worst = sliding
+        lines.append(f"  every 100 ms window in 1 ms steps ({count} windows): worst share error "
+                     + ", ".join(f"client {c} {100 * e:.2f}%" for c, e in enumerate(worst)))
+    else:
+        lines.append("  sliding 100 ms windows: no engine results or no measured span in the log")
+    spread = t4_spread(text)
+    if spread:
+        lines.append("  T4 of {} capture jobs under load: worst {:.3f} ms, mean {:.3f} ms, "
+                     "median {:.3f} ms, 90% {:.3f} ms, 99% {:.3f} ms".format(*spread))
     t4 = T4.search(text)
     lines.append(f"  T4: {t4.group(1)} jobs, worst {t4.group(2)} ms, mean {t4.group(3)} ms"
                  if t4 else "  T4: not reported")
@@ -70,7 +122,8 @@ def summarize(label, log_path, returncode, rate, seconds):
     lines += [f"  {line.strip()}" for line in shortened]
     counts = SUMMARY.findall(text)
     passed = (returncode == 0 and counts and counts[-1][1] == "0" and int(counts[-1][0]) > 0
-              and shares and t4 and missed)
+              and shares and t4 and missed and sliding and spread
+              and max(sliding[1]) <= SHARE_LIMIT and spread[1] <= T4_LIMIT_MS)
     lines.append(f"  {'PASS' if passed else 'FAIL'}" + (f" ({counts[-1][0]} passed, {counts[-1][1]} failed)"
                                                         if counts else " (no summary line)"))
     return passed, "\n".join(lines)

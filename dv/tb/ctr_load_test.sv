@@ -11,6 +11,7 @@ localparam longint unsigned T4_LIMIT = 562_500;
 real share_worst = 0.0;
 sample_time_t t4_seen[$];
 int unsigned t4_scanned;
+int unsigned results_listed = 0;
 int unsigned t4_loaded = 0;
 int unsigned t4_jobs = 0;
 longint unsigned t4_worst = 0;
@@ -110,6 +111,7 @@ task automatic test_load();
   // consume the rings and take the results
   measure_from = u_source.accepted + 2 * longint'(period);
   measure_to = measure_from + longint'(windows) * window_samples;
+  $display("load: measured samples %0d to %0d", measure_from, measure_to);
   for (int c = 0; c < NUM_CLIENTS; c++) begin
     next_cycle[c] = u_source.accepted + cycle_samples / NUM_CLIENTS * (c + 1);
     cycle_next[c] = 0;
@@ -127,6 +129,7 @@ task automatic test_load();
       windows_done++;
     end
     load_t4_scan(measure_from, measure_to);
+    load_list_results();
 
     for (int c = 0; c < NUM_CLIENTS; c++) begin
       int unsigned search_channel;
@@ -185,6 +188,7 @@ task automatic test_load();
     windows_done++;
   end
   load_t4_scan(measure_from, measure_to);
+  load_list_results();
   $display("load: worst share error %.2f%% over %0d windows", 100.0 * share_worst, windows);
   check(t4_loaded != 0, "no capture job finished under load, so T4 was not measured");
   $display("load: T4 over %0d capture jobs under load: worst %.3f ms, mean %.3f ms (%0d jobs in all)",
@@ -232,6 +236,17 @@ function automatic void load_window(input int unsigned weights[NUM_CLIENTS],
              c, busy[c], share, target, 100.0 * error);
     check((error < 0 ? -error : error) <= 0.05, $sformatf(
           "window %0d client %0d share %.4f, target %.4f", window, c, share, target));
+  end
+endfunction
+
+// List every engine result with its client, cost and sample, for the
+// sliding-window shares worked out after the run
+function automatic void load_list_results();
+  while (results_listed < engine_results.size()) begin
+    $display("load: result client %0d cycles %0d sample %0d",
+             engine_results[results_listed].result.job.client,
+             engine_results[results_listed].result.cycles, engine_results[results_listed].sample);
+    results_listed++;
   end
 endfunction
 
