@@ -72,6 +72,11 @@ from the job, and it returns the whole job with the result. *G* must be
 ``guard_rows(R)`` as the scheduler sets it, and values above 36 act as 36. *R*
 is clamped to 64 to 256.
 
+``guard_rows(R)`` is the smallest *G* with 2 *G* *R* ≥ 4,500 + *R*, that is
+ceil(2,250 / *R* + 1/2). It is 36 at *R* = 64, 19 at *R* = 128 and 10 at
+*R* = 256, and never more than 36. `Partial cells and the Doppler limit`_
+explains the value.
+
 The engine holds two copies of every burst's snapshot, 392 samples each.
 ``job_ready_o`` is high when no snapshot load is in progress, no loaded job
 is waiting to start and a copy is free. The engine then reads the 196 words
@@ -326,25 +331,34 @@ blocked when its absolute Doppler lies outside ±40 kHz, which is when
 Partial and blocked cells keep their values and take part in the CFAR means
 and the local-maximum tests of their neighbours, but they are never detected.
 
-The guard was checked for searches away from zero Doppler. Because only the
-offset from the centre moves a burst, a bin is complete when its arrival
-shift *e* = δ\ *f* *T* *fs* / *f*\ :sub:`c` input samples, with the grid
-difference added, rounds to at most *G* rows. A grid difference is at most
-*R* - 1 samples, so every bin with \|*e*\| ≤ (*G* - 1/2) *R* is complete
-whatever the grid offsets. With *G* = ceil(2,304 / *R*) this is at least
-2,176 input samples for every *R* (exactly 2,176 at *R* = 256, 2,240 at
-*R* = 128 and 2,272 at *R* = 64). Over a 3 s span, 2,176 samples are an
-offset of 38.7 kHz from the centre at 1.5 GHz and 43.8 kHz at 1.7 GHz.
+The guard covers the whole search at the worst point of the carrier range.
+Because only the offset from the centre moves a burst, a bin is complete when
+its arrival shift *e* = δ\ *f* *T* *fs* / *f*\ :sub:`c` input samples, with
+the grid difference added, rounds to at most *G* rows. A grid difference is
+at most *R* - 1 samples, so every bin with \|*e*\| < (*G* + 1/2) *R* - (*R* -
+1) is complete whatever the grid offsets. With 2 *G* *R* ≥ 4,500 + *R* this
+holds for every \|*e*\| ≤ 2,250 input samples, which is an offset of
+40 kHz from the centre over 3 s at 1.5 GHz. A job spans at most 3 s, because
+a collection restarts when two of its snapshots are more than 1 s apart, and
+a higher carrier frequency only shortens the shift. With the centre at 0,
+every bin inside ±40 kHz is therefore complete for every span, every carrier
+frequency the register accepts, every *R* and every pair of grid offsets.
+The Doppler rate does not enter Δo, which depends on the output bin alone.
 
-With the centre at 0 and a 3 s span, the bins near the ±40 kHz edge can
-therefore be partial at carrier frequencies below about 1.55 GHz, and only
-when the grid offsets of two bursts differ by most of *R*. Spans up to 2.9 s
-are complete over the whole ±40 kHz search at every carrier frequency the
-register accepts. With the centre away from 0, bins far from it can be
-partial over a long span, for example absolute Doppler below -8.7 kHz with
-the centre at +30 kHz over 3 s at 1.5 GHz, and such a search covers them
-only with a shorter span. A longer guard does not fit the 392-sample buffer
-at *R* = 64.
+The coefficients round *a*\ :sub:`k` and *c*\ :sub:`k` down, so the guard
+was also checked with the exact integer formulas above. At 1.5 GHz, with
+``first_time[B-1]`` - ``first_time[0]`` = 84,375,000 ± (*R* - 1), grid
+offsets 0 and *R* - 1 in either order, and every bin inside the Doppler limit
+with ``centre_freq`` = 0, the largest \|Δo\| is 36 at *R* = 64, 18 at
+*R* = 128 and 10 at *R* = 256, and never exceeds ``guard_rows(R)`` for any
+*R* from 64 to 256. The unit generator repeats this check every time it
+runs.
+
+With the centre away from 0, bins more than 40 kHz from it can be partial
+over a 3 s span at 1.5 GHz, for example absolute Doppler below -10 kHz with
+the centre at +30 kHz. Such a search covers them only with a shorter span.
+A longer guard does not fit the 392-sample buffer at *R* = 64, where *G* is
+already 36.
 
 Hypotheses
 ~~~~~~~~~~
@@ -465,13 +479,13 @@ scheduler charges exactly this cost.
      - 36,096
      - 80.2 µs
    * - 128
-     - 18
-     - 26,880
-     - 59.7 µs
+     - 19
+     - 27,392
+     - 60.9 µs
    * - 256
-     - 9
-     - 22,272
-     - 49.5 µs
+     - 10
+     - 22,784
+     - 50.6 µs
 
 A result becomes valid ``cycles`` + 1 cycles after the cycle in which its job
 starts, provided the previous result has been taken. With an idle engine and

@@ -314,11 +314,30 @@ job's client with the channel's owner. A mismatch ends the job at once with
 ``found`` = 0.
 
 A check is one correlator verification job with ``close`` set to the kept
-close event of burst *B* - 1 (with the job's ``cfg``), ``verify`` = 1, ``bin``
-set to the peak's bin and ``first_row`` = *G*. The scheduler offers it only
-in a cycle after one in which no tracking window waited at the correlator,
-and the correlator starts it only while none waits, so a tracking window waits
-behind at most one verification job of at most 2,048 cycles.
+close event of burst *B* - 1 (with the job's ``cfg``, so 64 offsets),
+``verify`` = 1, ``bin`` set to the peak's bin and
+
+   ``first_row`` = min(max(*G* + *r* - 32, 0), 2\ *G*),
+
+where *r* is the peak's ``row``. Map row *r* starts at snapshot sample
+*G* + *r*, so the verification window covers the peak row and its neighbours
+on both sides, using the snapshot's guard rows. The peak row is offset
+*G* + *r* - ``first_row`` of the job, which is 32 unless the window meets an
+end of the snapshot, and it lies between 1 and 62 for every *G* from 1 to 36.
+A peak on row 0 or row 63 is therefore measured with both neighbours and is
+not an edge result unless the correlator finds its strongest offset at the
+end of the window. The window ends at snapshot sample ``first_row`` + 318,
+inside the 319 + 2\ *G* samples of the snapshot. Without the ramp combine
+*G* is 0, ``first_row`` is 0, and a peak on row 0 or row 63 is still
+verified at the edge offset.
+
+The correlator's ``toa`` is already in input samples of the snapshot's own
+time base (it adds ``first_row`` + *p* offsets of *R* samples to
+``close.first_time``), so the hand-off takes it unchanged. The scheduler
+offers the job only in a cycle after one in which no tracking window waited
+at the correlator, and the correlator starts it only while none waits, so a
+tracking window waits behind at most one verification job of at most 2,048
+cycles.
 
 The first peak whose result has status ``CORR_OK`` and ``cn0`` at least the
 channel's active ``LOCK`` threshold is handed to the tracking bank with these
