@@ -50,7 +50,7 @@ package ctr_pkg;
   localparam int unsigned MAP_ROWS = 64;
   localparam int unsigned MAP_BINS = 256;
   localparam int unsigned MAX_GUARD_ROWS = 36;
-  localparam int unsigned GUARD_PRODUCT = 2304;
+  localparam int unsigned GUARD_SHIFT = 2250;
   localparam int unsigned MAX_BURSTS = 4;
   localparam int unsigned MAX_HYPOTHESES = 17;
   localparam int unsigned MAX_PEAKS = 8;
@@ -356,12 +356,13 @@ package ctr_pkg;
     logic        stopped;
   } ring_status_t;
 
-  // Guard rows for a decimation ratio
+  // Guard rows for a decimation ratio, the smallest g with (2g - 1) R >= 2 GUARD_SHIFT
+  // Compare R with one constant per g so that no multiplier is built.
   function automatic logic [5:0] guard_rows(input decim_t decim);
     logic [5:0] rows;
-    rows = 6'd36;
-    for (int unsigned g = 9; g <= MAX_GUARD_ROWS; g++) begin
-      if (GUARD_PRODUCT <= g * decim && rows == 6'd36) begin
+    rows = 6'(MAX_GUARD_ROWS);
+    for (int unsigned g = MAX_GUARD_ROWS - 1; g >= 10; g--) begin
+      if (32'(decim) >= (2 * GUARD_SHIFT + 2 * g - 2) / (2 * g - 1)) begin
         rows = 6'(g);
       end
     end
