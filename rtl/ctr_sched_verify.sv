@@ -61,6 +61,9 @@ module ctr_sched_verify
   localparam int unsigned QUEUE_DEPTH = 2;
   localparam int unsigned LEAD_W = 16;
   localparam int unsigned HALF_W = TIME_W / 2;
+  localparam int unsigned ROW_W = 6;
+  localparam int unsigned WINDOW_ROW_W = 8;
+  localparam int unsigned FIRST_ROW_W = 9;
   localparam logic [HYPOTHESIS_W-1:0] CENTRE_HYPOTHESIS = HYPOTHESIS_W'(8);
 
   typedef enum logic [3:0] {
@@ -101,6 +104,9 @@ module ctr_sched_verify
   logic due_carry_q;
   sample_time_t now_q;
   logic reached_q;
+  logic [ROW_W-1:0] row_q;
+  logic signed [WINDOW_ROW_W-1:0] centre_q;
+  logic signed [WINDOW_ROW_W-1:0] excess_q;
 
   // Verification reads few fields of the job, the result and the kept snapshot
   // verilator lint_off UNUSEDSIGNAL
@@ -128,6 +134,13 @@ module ctr_sched_verify
   logic passed;
   logic signed [HYPOTHESIS_W-1:0] hypothesis_offset;
   logic signed [HYPOTHESIS_W+STEP_W-1:0] rate_offset;
+  logic signed [WINDOW_ROW_W-1:0] row_from_middle;
+  logic signed [WINDOW_ROW_W-1:0] guard;
+  logic [FIRST_ROW_W-1:0] first_row;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [FIRST_ROW_W-1:0] peak_row;
+  logic peak_inside;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Remember the store and kind of each job in the engine
   ctr_fifo #(
@@ -212,6 +225,9 @@ module ctr_sched_verify
       due_carry_q <= 1'b0;
       now_q <= '0;
       reached_q <= 1'b0;
+      row_q <= '0;
+      centre_q <= '0;
+      excess_q <= '0;
     end else begin
       // Compare with the time of the cycle before. It moves once in 16 cycles,
       // so the stamp is the same as with the present time.
@@ -250,6 +266,7 @@ module ctr_sched_verify
 
         // Add the lead to the last close, low half first
         STEP_CHECK: begin
+          row_q <= result.peaks[peak_q].row;
           {due_carry_q, due_q[HALF_W-1:0]} <=
               (HALF_W + 1)'(job.last_close[HALF_W-1:0]) + (HALF_W + 1)'(lead_q);
           if (!current || peak_q == peak_total_q) begin
@@ -262,6 +279,8 @@ module ctr_sched_verify
         // Offer a verification only while no tracking window waits
         STEP_HOLD: begin
           due_q[TIME_W-1:HALF_W] <= job.last_close[TIME_W-1:HALF_W] + HALF_W'(due_carry_q);
+          centre_q <= guard + row_from_middle;
+          excess_q <= row_from_middle + ~guard;
           if (!trk_wait_i) begin
             step_q <= STEP_JOB;
           end
@@ -343,6 +362,27 @@ module ctr_sched_verify
   assign last_read_o = step_q == STEP_LAST;
   assign last_addr_o = flight.store;
 
+  // Centre the verification window on the peak row, inside the snapshot
+  assign row_from_middle = $signed(
+      {{(WINDOW_ROW_W - ROW_W + 1) {~row_q[ROW_W-1]}}, row_q[ROW_W-2:0]}
+  );
+  assign guard = $signed({2'b0, job.guard_rows});
+
+  // The window passes the snapshot end when the row lies more than G past the middle.
+  // The excess is held one lower (row - 32 - G - 1), so its sign alone decides.
+  always_comb begin
+    if (!excess_q[WINDOW_ROW_W-1]) begin
+      first_row = FIRST_ROW_W'({job.guard_rows, 1'b0});
+    end else if (centre_q[WINDOW_ROW_W-1]) begin
+      first_row = '0;
+    end else begin
+      first_row = FIRST_ROW_W'(centre_q);
+    end
+  end
+
+  assign peak_row = FIRST_ROW_W'(job.guard_rows) + FIRST_ROW_W'(row_q);
+  assign peak_inside = peak_row > first_row && peak_row < first_row + FIRST_ROW_W'(MAX_OFFSETS - 1);
+
   // Verify on the last snapshot of the job
   assign ver_job_valid_o = step_q == STEP_JOB;
 
@@ -351,7 +391,7 @@ module ctr_sched_verify
     ver_job_o.close = close_q;
     ver_job_o.verify = 1'b1;
     ver_job_o.bin = result.peaks[peak_q].bin;
-    ver_job_o.first_row = 9'(job.guard_rows);
+    ver_job_o.first_row = first_row;
   end
 
   assign ver_result_ready_o = step_q == STEP_WAIT;
@@ -405,6 +445,10 @@ module ctr_sched_verify
   `CTR_ASSERT(HandoffNotBeforeDue, !handoff_valid_o || time_reached(handoff_o.handoff_time, due_q))
   `CTR_ASSERT(FlightRoom, !flight_push_i || flight_ready)
   `CTR_ASSERT(PeakInList, step_q != STEP_JOB || 4'(peak_q) < result.count)
+  `CTR_ASSERT(
+      WindowInSnapshot,
+      !ver_job_valid_o || 32'(first_row) + MAX_OFFSETS + PREAMBLE_SPAN - 1 <= BUFFER_SAMPLES)
+  `CTR_ASSERT(WindowHoldsPeak, !ver_job_valid_o || job.guard_rows == '0 || peak_inside)
   `CTR_ASSERT_HANDSHAKE(VerifyJobStable, ver_job_valid_o, ver_job_ready_i, ver_job_o)
   `CTR_ASSERT_HANDSHAKE(HandoffStable, handoff_valid_o, handoff_ready_i, handoff_o)
   `CTR_ASSERT_HANDSHAKE(FreeStable, free_valid_o, free_grant_i, free_o)
