@@ -8,7 +8,7 @@ module ctr_acq_engine_tb;
   parameter bit CARRIER_PHASE_EN = 1'b1;
 
   localparam int unsigned READ_LATENCY = 4;
-  localparam int unsigned MAX_JOBS = 16;
+  localparam int unsigned MAX_JOBS = 20;
   localparam int unsigned MAPS = COMBINE_EN ? MAX_BURSTS : 1;
   localparam int unsigned MAP_ROWS_MAX = COMBINE_EN ? MAP_ROWS + 2 * MAX_GUARD_ROWS : MAP_ROWS;
   localparam int unsigned MAP_CELLS = MAP_ROWS_MAX * MAP_BINS;
@@ -152,6 +152,31 @@ module ctr_acq_engine_tb;
       if (first_detection[j] > first_detection[j+1]) first_detection[j] = first_detection[j+1];
     end
     $display("tb: %0d jobs loaded for build %s", job_count, build);
+  endtask
+
+  // Compare the package's guard rows with the generator's, for every R
+  task automatic check_guard_rows();
+    int fd;
+    int unsigned decim;
+    int unsigned guard;
+    int unsigned count;
+    int unsigned wrong;
+    fd = $fopen({vectors, "/guard.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/guard.txt", vectors);
+    count = 0;
+    wrong = 0;
+    while ($fscanf(fd, "%d %d", decim, guard) == 2) begin
+      count++;
+      if (guard_rows(decim_t'(decim)) != 6'(guard)) begin
+        wrong++;
+        fail($sformatf("guard_rows(%0d) is %0d, expected %0d", decim, guard_rows(decim_t'(decim)),
+                       guard));
+      end
+    end
+    $fclose(fd);
+    if (count != DECIM_MAX - DECIM_MIN + 1) fail($sformatf("%0d guard rows read", count));
+    if (wrong == 0) checks++;
+    $display("tb: guard rows of %0d ratios compared, %0d wrong", count, wrong);
   endtask
 
   // Window memory model with random ready and fixed read latency
@@ -493,6 +518,7 @@ module ctr_acq_engine_tb;
     job = 'x;
     result_ready = 1'b1;
     load_vectors();
+    check_guard_rows();
     repeat (3) @(negedge clk_i);
     rst_ni = 1'b1;
 

@@ -183,6 +183,59 @@ def shifted_bursts(rng, job, carrier, row, bin_index, hypothesis, amplitude):
     return parts
 
 
+# Arrival shift that the guard rows cover, in input samples: 40 kHz over 3 s at 1.5 GHz
+GUARD_SHIFT = 2250
+WORST_CARRIER = 1_500_000_000
+WORST_SPAN = 3 * SECOND
+
+
+def guard_rows(decim):
+    """Smallest G with 2 G R >= 2 GUARD_SHIFT + R."""
+    return -(-(2 * GUARD_SHIFT + decim) // (2 * decim))
+
+
+def worst_job(decim, grid_first, grid_last):
+    """Four bursts over the longest span at the lowest carrier, centre 0, every hypothesis."""
+    job = {"bursts": 4, "guard_rows": guard_rows(decim), "decim": decim, "hypotheses": 17,
+           "centre_freq": 0}
+    for k in range(4):
+        offset = grid_last if k == 3 else grid_first
+        job[f"first_time{k}"] = k * SECOND + offset
+        job[f"grid_offset{k}"] = offset
+    return job
+
+
+def check_guard():
+    """Return a complaint if a bin inside the Doppler limit is partial at the worst point."""
+    worst = {}
+    for decim in range(64, 257):
+        guard = guard_rows(decim)
+        if guard > model.MAX_GUARD_ROWS:
+            return f"guard of {guard} rows at R = {decim} passes {model.MAX_GUARD_ROWS}"
+        largest = 0
+        for first, last in ((0, decim - 1), (decim - 1, 0)):
+            coeff = model.coefficients(worst_job(decim, first, last), WORST_CARRIER)
+            if coeff["span"][0] != WORST_SPAN + last - first:
+                return f"span {coeff['span'][0]} at R = {decim}"
+            bins = model.signed_bins()
+            inside = (bins >= coeff["bin_low"]) & (bins <= coeff["bin_high"])
+            width = FS / (256 * decim)
+            if min(coeff["bin_high"], -coeff["bin_low"]) * width <= 40_000 - width:
+                return f"search at R = {decim} ends short of 40 kHz"
+            for k in range(3):
+                shift = model.row_shift(coeff["row_step"][k], coeff["grid_term"][k])
+                largest = max(largest, int(np.abs(shift[inside]).max()))
+            if np.abs(coeff["bin_shift"]).max() > model.SHIFT_MAX:
+                return f"bin shift past {model.SHIFT_MAX} at R = {decim}"
+        if largest > guard:
+            return f"row shift {largest} past {guard} guard rows at R = {decim}"
+        worst[decim] = largest
+    print(f"gen_vectors: worst point needs {worst[64]}, {worst[128]} and {worst[256]} rows "
+          f"at R = 64, 128 and 256, guard rows {guard_rows(64)}, {guard_rows(128)} and "
+          f"{guard_rows(256)}, every R from 64 to 256 covered")
+    return None
+
+
 # With R = 69 and this centre, R (limit + 2 centre) + 1 is a multiple of 2^25, so the
 # lowest bin inside the limit changes if the sum is off by one
 EDGE_DECIM = 69
@@ -196,7 +249,7 @@ def combine_job(rng, buffers, bursts, decim, spacing, carrier, grid=None, **fiel
     job = random_job(rng, buffers[bursts - 1], bursts=bursts, **fields)
     job["buffer"][:bursts] = buffers[:bursts]
     job["decim"] = decim
-    job["guard_rows"] = fields.get("guard_rows", -(-2304 // decim))
+    job["guard_rows"] = fields.get("guard_rows", guard_rows(decim))
     for k in range(4):
         if grid is None:
             offset = 0
@@ -342,7 +395,33 @@ def build_combine(rng):
     place(job, [[inside, outside]], 600)
     jobs.append(("Doppler limit on a bin boundary", job))
 
+    # Jobs 10 and 11: the worst point of the guard, bursts at both ends of the search
+    for decim, buffers in ((256, [80, 81, 82, 83]), (64, [84, 85, 86, 87])):
+        job = combine_job(rng, buffers, 4, decim, SECOND, WORST_CARRIER,
+                          grid=[0, 0, 0, decim - 1], hypotheses=17, centre_freq=0,
+                          threshold=5 * 4096)
+        high, low = WORST_BINS[decim]
+        rising = shifted_bursts(rng, job, job["carrier"], WORST_ROWS[0], high, 16, 900)
+        falling = shifted_bursts(rng, job, job["carrier"], WORST_ROWS[1], low, 0, 900)
+        place(job, [[rising[k], falling[k]] for k in range(4)], 600)
+        jobs.append((f"worst point of the guard, R = {decim}", job))
+
+    # Job 12: one burst on each edge row with the combine built, in a tracking buffer
+    # because every pool buffer holds a snapshot of another job
+    job = combine_job(rng, [23], 1, 64, SECOND, 1_600_000_000, grid=[17],
+                      hypotheses=17, centre_freq=doppler_word(8_000), threshold=5 * 4096)
+    parts = [burst(rng, job["preamble"], job["preamble_len"], job["guard_rows"] + row,
+                   bin_index, 1500) for row, bin_index in EDGE_PEAKS]
+    place(job, [parts], 600)
+    jobs.append(("one burst on rows 0 and 63", job))
+
     return words, jobs
+
+
+# Bins at the ends of the +-40 kHz search at the worst point, and the rows of their bursts
+WORST_BINS = {256: (93, 256 - 93), 64: (23, 256 - 23)}
+WORST_ROWS = (20, 45)
+EDGE_PEAKS = [(0, 10), (63, 240)]
 
 
 # Strongest peak each build must find, where a burst was planted
@@ -426,6 +505,18 @@ def check_planted(combine_en, index, result, job):
     if index == 8 and (peaks[0]["hypothesis"] != 0 or
                        max(abs(int(s)) for s in coeff["bin_shift"][:, 0]) != 3):
         return f"job 8: hypothesis {peaks[0]['hypothesis']}, shifts {coeff['bin_shift'][:, 0]}"
+    if index in (10, 11):
+        # Every planted burst is found, and the high bin needs every guard row
+        high, low = WORST_BINS[job["decim"]]
+        planted = {(WORST_ROWS[0], high), (WORST_ROWS[1], low)}
+        shift = max(abs(int(model.row_shift(coeff["row_step"][k], coeff["grid_term"][k])[high]))
+                    for k in range(3))
+        if not planted <= set(found) or result["blocked"][:, [high, low]].any():
+            return f"job {index}: peaks {found}, planted {sorted(planted)}"
+        if shift != coeff["guard"]:
+            return f"job {index}: bin {high} moves {shift} rows with {coeff['guard']} guard rows"
+    if index == 12 and not set(EDGE_PEAKS) <= set(found[:2]):
+        return f"job 12: peaks {found}, planted {EDGE_PEAKS}"
     if index == 9:
         edge = (model.DOPPLER_LIMIT + 2 * job["centre_freq"]) * job["decim"] + 1
         if edge % (1 << 25) or coeff["bin_low"] != -25:
@@ -518,6 +609,14 @@ def main():
     print(f"gen_vectors: fft16 differs from the DFT by at most {error:.2f}")
     if error > 8:
         return 1
+
+    # Check the guard rows at the worst point and write them for every R
+    complaint = check_guard()
+    if complaint:
+        print(f"gen_vectors: {complaint}")
+        return 1
+    with open(os.path.join(args.out, "guard.txt"), "w", encoding="utf-8") as handle:
+        handle.writelines(f"{decim} {guard_rows(decim)}\n" for decim in range(64, 257))
 
     words, jobs = build(rng)
     if write_build(args.out, 0, words, jobs):
