@@ -15,8 +15,9 @@ a fixed number of cycles that depends only on its guard rows. Snapshots are
 copied from the window memory into double-buffered local copies, so the next
 job loads while the current one runs.
 
-With ``COMBINE_EN = 0`` the engine has one map pipeline, no combine and no
-guard rows. That build is described in `Without the ramp combine`_.
+With ``COMBINE_EN = 0`` the engine has one map pipeline and no combine. Its
+snapshot keeps the guard rows, which only the verification of its peaks
+reads. That build is described in `Without the ramp combine`_.
 
 Ports
 -----
@@ -539,10 +540,14 @@ Without the ramp combine
 ------------------------
 
 With ``COMBINE_EN = 0`` the engine loads only ``buffer[bursts - 1]``, and
-``bursts`` must be 1. Its one map has rows 0 to 63, row *r* correlating
-snapshot samples *r* + *n*, and it goes to the CFAR directly. ``guard_rows``,
-``hypotheses`` and ``centre_freq`` are not used, every cell is complete and
-inside the Doppler limit, and every peak reports hypothesis 8. A job takes
+``bursts`` must be 1. The scheduler captures the snapshot with the same guard
+rows as in the default build, so the verification window can reach past
+rows 0 and 63. The engine's one map has rows 0 to 63, row *r* correlating
+snapshot samples *G* + *r* + *n* with *G* = ``guard_rows`` (values above 36
+act as 36), and it goes to the CFAR directly. The guard rows themselves are
+not searched. ``hypotheses`` and ``centre_freq`` are not used, every cell is
+complete and inside the Doppler limit, and every peak reports hypothesis 8.
+A job takes
 
    ``cycles`` = 64 × 256 + 1,024 = 17,408
 

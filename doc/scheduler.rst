@@ -12,9 +12,8 @@ Every decision is taken by one sequential control path per stage, so the
 order of events below is exact.
 
 In this chapter *R* is the channel's decimation ratio, *G* the guard rows
-(``ctr_pkg::guard_rows(R)`` in the default build and 0 without the ramp
-combine) and *B* the bursts of a job (``ACQ[2:0]``, always 1 without the ramp
-combine).
+(``ctr_pkg::guard_rows(R)`` in both builds) and *B* the bursts of a job
+(``ACQ[2:0]``, always 1 without the ramp combine).
 
 Job states
 ----------
@@ -327,9 +326,9 @@ end of the snapshot, and it lies between 1 and 62 for every *G* from 1 to 36.
 A peak on row 0 or row 63 is therefore measured with both neighbours and is
 not an edge result unless the correlator finds its strongest offset at the
 end of the window. The window ends at snapshot sample ``first_row`` + 318,
-inside the 319 + 2\ *G* samples of the snapshot. Without the ramp combine
-*G* is 0, ``first_row`` is 0, and a peak on row 0 or row 63 is still
-verified at the edge offset.
+inside the 319 + 2\ *G* samples of the snapshot. This holds in both
+builds, because the snapshot keeps its guard rows without the ramp combine
+as well.
 
 The correlator's ``toa`` is already in input samples of the snapshot's own
 time base (it adds ``first_row`` + *p* offsets of *R* samples to
@@ -577,6 +576,8 @@ a form that a bounded proof can take (one expression per assertion).
 Without the ramp combine
 ------------------------
 
-With ``COMBINE_EN`` = 0 every job has one burst and *G* is 0, so a snapshot
-is 319 samples long, starts at the window's own start, is queued as soon as
-it closes and is charged 64 × 256 cycles at hand-over.
+With ``COMBINE_EN`` = 0 every job has one burst, which is queued as soon as
+its snapshot closes. The snapshot has the same guard rows, start and length
+as in the default build. The job is charged (64 + 2\ *G*) × 256 cycles at
+hand-over like any other, and the correction when its result is taken
+leaves the engine's 17,408 cycles.
