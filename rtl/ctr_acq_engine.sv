@@ -90,6 +90,16 @@ module ctr_acq_engine
 
   assign map_rows = ROW_W'(MAP_ROWS) + ROW_W'({coeff_guard, 1'b0});
 
+  // Start the map past the guard rows without the combine, which leaves them to verification
+  logic [8:0] first_sample;
+
+  if (COMBINE_EN) begin : g_first_zero
+    assign first_sample = '0;
+  end else begin : g_first_guard
+    assign first_sample = (loaded_job.guard_rows > 6'(MAX_GUARD_ROWS)) ?
+        9'(MAX_GUARD_ROWS) : 9'(loaded_job.guard_rows);
+  end
+
   assign finish = run_q && cycle_q == last_cycle_q && (!result_valid_o || result_ready_i);
   assign start = loaded_valid && coeff_valid && (!run_q || finish);
   assign loaded_take = start;
@@ -143,6 +153,7 @@ module ctr_acq_engine
         .rst_ni        (rst_ni),
         .start_i       (map_start[m]),
         .rows_i        (map_rows),
+        .first_sample_i(first_sample),
         .preamble_i    (loaded_job.cfg.preamble),
         .preamble_len_i(loaded_job.cfg.preamble_len),
         .snap_re_o     (snap_re[m]),

@@ -13,6 +13,7 @@ module ctr_acq_map
     // Job start
     input logic                    start_i,
     input logic [       ROW_W-1:0] rows_i,
+    input logic [             8:0] first_sample_i,
     input logic [PREAMBLE_MAX-1:0] preamble_i,
     input logic [             6:0] preamble_len_i,
 
@@ -60,8 +61,8 @@ module ctr_acq_map
       active_q <= 1'b1;
       count_q <= '0;
       last_count_q <= {rows_i - ROW_W'(1), 8'hFF};
-      index_q <= '0;
-      row_base_q <= '0;
+      index_q <= first_sample_i;
+      row_base_q <= first_sample_i;
       preamble_q <= preamble_i;
       preamble_len_q <= preamble_len_i;
     end else if (active_q) begin
@@ -349,7 +350,9 @@ module ctr_acq_map
   // Check that a job starts with the pipeline empty
   `CTR_ASSERT(start_idle,
               start_i |-> !active_q && !square_valid_q[MULT_LATENCY-1] && turn_write_q == '0)
-  `CTR_ASSERT(rows_fit, start_i |-> rows_i != '0 && 32'(rows_i) + MAP_BINS - 1 <= BUFFER_SAMPLES)
+  `CTR_ASSERT(
+      rows_fit,
+      start_i |-> rows_i != '0 && 32'(first_sample_i) + 32'(rows_i) + MAP_BINS - 1 <= BUFFER_SAMPLES)
   // verilator lint_on SYNCASYNCNET
 
 endmodule
