@@ -362,7 +362,7 @@ module ctr_sched_capture
         STEP_WINDOW: begin
           gap_far_q <= gap > sample_time_t'(SNAPSHOT_GAP_MAX);
           channel_q <= offer_channel;
-          guard_q <= COMBINE_EN ? guard_rows(ratio) : 6'd0;
+          guard_q <= guard_rows(ratio);
           slot_q <= free_slot;
           step_q <= STEP_IDLE;
           if (offer_current) begin
@@ -596,7 +596,7 @@ module ctr_sched_capture
 
   always_comb begin
     last_data_o.close = close_q;
-    last_data_o.guard_rows = COMBINE_EN ? guard_rows(close_q.window.cfg.decim) : 6'd0;
+    last_data_o.guard_rows = guard_rows(close_q.window.cfg.decim);
     last_data_o.centre_freq = slot_freq_q[close_slot];
     last_data_o.centre_rate = slot_rate_q[close_slot];
   end
