@@ -210,18 +210,20 @@ def signed(value, width):
 
 def job_geometry(job, combine_en):
     """Bursts, guard rows, decimation and hypotheses as the engine clamps them."""
-    if not combine_en:
-        return 1, 0, 64, 1
-    bursts = job["bursts"]
     guard = min(job["guard_rows"], MAX_GUARD_ROWS)
+    if not combine_en:
+        return 1, guard, 64, 1
+    bursts = job["bursts"]
     decim = min(max(job["decim"], 64), 256)
     hypotheses = min(max(job["hypotheses"], 1), MAX_HYPOTHESES)
     return bursts, guard, decim, hypotheses
 
 
 def job_cycles(job, combine_en):
+    if not combine_en:
+        return JOB_CYCLES
     _, guard, _, _ = job_geometry(job, combine_en)
-    return (MAP_ROWS + 2 * guard) * MAP_BINS + (COMBINE_FILL if combine_en else JOB_FILL)
+    return (MAP_ROWS + 2 * guard) * MAP_BINS + COMBINE_FILL
 
 
 def leaf_hypothesis(leaf):
@@ -310,7 +312,7 @@ def run_job(words, job, combine_en, carrier_freq=1_600_000_000):
     if not combine_en:
         buffer = job["buffer"][(job["bursts"] - 1) & 3]
         re, im = snapshot_from_words(words, buffer)
-        cells = compute_map(re, im, job["preamble"], job["preamble_len"], 0)
+        cells = compute_map(re, im, job["preamble"], job["preamble_len"], guard)
         detections, mean = detect(cells, job["cfar_guard"], job["ref_log2"], job["threshold"])
         peaks = peak_list(cells, detections, mean)
         hypothesis = np.full(cells.shape, SINGLE_HYPOTHESIS, dtype=np.int64)

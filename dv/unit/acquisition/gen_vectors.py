@@ -159,6 +159,13 @@ def build(rng):
         store(words, buffer, *snapshot(rng, 40, []))
         jobs.append(("faint noise, ties", job))
 
+    # Job 9: peaks on rows 0 and 63 with the guard rows of R = 100 around them
+    job = random_job(rng, 70, guard_rows=guard_rows(100), threshold=5 * 4096)
+    parts = [burst(rng, job["preamble"], 64, job["guard_rows"] + row, bin_index, 1500)
+             for row, bin_index in EDGE_PEAKS]
+    store(words, 70, *snapshot(rng, 600, parts))
+    jobs.append(("edge rows past the guard rows", job))
+
     return words, jobs
 
 
@@ -426,7 +433,7 @@ EDGE_PEAKS = [(0, 10), (63, 240)]
 
 # Strongest peak each build must find, where a burst was planted
 PLANTED_TOP = {
-    (0, 0): (56, 37), (0, 6): (63, 0),
+    (0, 0): (20, 37), (0, 6): (27, 0),
     (1, 0): (30, 20), (1, 1): (40, 0), (1, 3): (10, 246), (1, 6): (5, 20), (1, 7): (33, 0),
     (1, 8): (45, 10), (1, 9): (12, 231),
 }
@@ -475,6 +482,8 @@ def check_planted(combine_en, index, result, job):
             return f"job 1: peaks {found}, planted {PLANTED_EDGES}"
         if index == 2 and peaks[0]["value"] != peaks[1]["value"]:
             return "job 2: no tie between the two strongest peaks"
+        if index == 9 and not set(EDGE_PEAKS) <= set(found[:2]):
+            return f"job 9: peaks {found}, planted {EDGE_PEAKS}"
         return None
     coeff = result["coeff"]
     if index == 0:
