@@ -357,12 +357,11 @@ package ctr_pkg;
   } ring_status_t;
 
   // Guard rows for a decimation ratio, the smallest g with (2g - 1) R >= 2 GUARD_SHIFT
-  // Compare R with one constant per g so that no multiplier is built.
   function automatic logic [5:0] guard_rows(input decim_t decim);
     logic [5:0] rows;
     rows = 6'(MAX_GUARD_ROWS);
-    for (int unsigned g = MAX_GUARD_ROWS - 1; g >= 10; g--) begin
-      if (32'(decim) >= (2 * GUARD_SHIFT + 2 * g - 2) / (2 * g - 1)) begin
+    for (int unsigned g = 10; g < MAX_GUARD_ROWS; g++) begin
+      if (2 * GUARD_SHIFT <= (2 * g - 1) * decim && rows == 6'(MAX_GUARD_ROWS)) begin
         rows = 6'(g);
       end
     end
