@@ -117,6 +117,8 @@ module ctr_sched_tb
   logic hold_results;
   logic hold_verify;
   int peak_count;
+  logic [MAX_PEAKS-1:0][5:0] peak_rows;
+  int window_errors;
   logic [15:0] verify_cn0;
 
   ctr_scheduler #(
@@ -251,6 +253,7 @@ module ctr_sched_tb
       .hold_jobs_i   (hold_jobs),
       .hold_results_i(hold_results),
       .peak_count_i  (peak_count),
+      .peak_rows_i   (peak_rows),
       .job_valid_i   (job_valid),
       .job_ready_o   (job_ready),
       .job_i         (job),
@@ -270,6 +273,7 @@ module ctr_sched_tb
       .trk_job_valid_i   (trk_job_valid),
       .trk_job_ready_o   (trk_job_ready),
       .trk_job_i         (trk_job),
+      .peak_rows_i       (peak_rows),
       .ver_job_valid_i   (ver_job_valid),
       .ver_job_ready_o   (ver_job_ready),
       .ver_job_i         (ver_job),
@@ -277,7 +281,8 @@ module ctr_sched_tb
       .ver_result_ready_i(ver_result_ready),
       .ver_result_o      (ver_result),
       .verify_jobs_o     (verify_jobs),
-      .tracking_jobs_o   (tracking_jobs)
+      .tracking_jobs_o   (tracking_jobs),
+      .window_errors_o   (window_errors)
   );
 
   ctr_sched_tb_track u_track (
@@ -626,6 +631,7 @@ module ctr_sched_tb
     hold_results = 1'b0;
     hold_verify = 1'b0;
     peak_count = 2;
+    for (int k = 0; k < MAX_PEAKS; k++) peak_rows[k] = 6'(10 + k);
     verify_cn0 = 16'(LOW_CN0);
     failures = 0;
     checks = 0;
@@ -642,6 +648,7 @@ module ctr_sched_tb
     check(u_pool.errors == 0, "buffer pool model saw an error");
     check(u_track.errors == 0, "tracking bank model saw an error");
     check(quota_violations == 0, "buffers in use exceeded a quota");
+    check(window_errors == 0, "a verification window was not centred on its peak row");
     $display("ctr_sched_tb: %0d hand-offs stamped with their due time, %0d with the present time",
              handoffs_at_due, handoffs_late);
     $display("ctr_sched_tb: %s %0d checks, %0d failures, %0d cycles", test_name, checks, failures,

@@ -13,6 +13,7 @@ module ctr_sched_tb_corr
     input  logic                trk_job_valid_i,
     output logic                trk_job_ready_o,
     input  corr_job_t           trk_job_i,
+    input  logic [MAX_PEAKS-1:0][5:0] peak_rows_i,
     input  logic                ver_job_valid_i,
     output logic                ver_job_ready_o,
     input  corr_job_t           ver_job_i,
@@ -20,8 +21,31 @@ module ctr_sched_tb_corr
     input  logic                ver_result_ready_i,
     output corr_result_t        ver_result_o,
     output int                  verify_jobs_o,
-    output int                  tracking_jobs_o
+    output int                  tracking_jobs_o,
+    output int                  window_errors_o
 );
+
+  // Guard rows of a ratio, the smallest G with 2 G R >= 4,500 + R
+  function automatic int guard_of(input int ratio);
+    int rows;
+    rows = 1;
+    while (rows < int'(MAX_GUARD_ROWS) && 2 * rows * ratio < 4500 + ratio) rows++;
+    return rows;
+  endfunction
+
+  // Verification window centred on the peak row, limited to the snapshot. The engine
+  // model places peak k in bin 20 + 3 k.
+  function automatic int expected_first_row(input corr_job_t job);
+    int guard;
+    int row;
+    int first;
+    guard = guard_of(int'(job.close.window.cfg.decim));
+    row = int'(peak_rows_i[(int'(job.bin) - 20) / 3]);
+    first = guard + row - 32;
+    if (first < 0) first = 0;
+    if (first > 2 * guard) first = 2 * guard;
+    return first;
+  endfunction
 
   logic busy;
   logic verifying;
@@ -49,6 +73,7 @@ module ctr_sched_tb_corr
       ver_result_o <= '0;
       verify_jobs_o   = 0;
       tracking_jobs_o = 0;
+      window_errors_o = 0;
     end else begin
       if (ver_result_valid_o && ver_result_ready_i) begin
         result_full = 1'b0;
@@ -79,6 +104,13 @@ module ctr_sched_tb_corr
         job = ver_job_i;
         busy = 1'b1;
         verifying = 1'b1;
+        if (int'(job.first_row) != expected_first_row(job) ||
+            job.close.window.cfg.offsets != 7'(MAX_OFFSETS)) begin
+          window_errors_o++;
+          $error("verification of bin %0d at R = %0d: first row %0d and %0d offsets, expected %0d",
+                 job.bin, job.close.window.cfg.decim, job.first_row, job.close.window.cfg.offsets,
+                 expected_first_row(job));
+        end
         remaining = job_cycles_i;
         verify_jobs_o++;
       end

@@ -10,6 +10,7 @@ module ctr_sched_tb_engine
     input  logic        hold_jobs_i,
     input  logic        hold_results_i,
     input  int          peak_count_i,
+    input  logic [MAX_PEAKS-1:0][5:0] peak_rows_i,
     input  logic        job_valid_i,
     output logic        job_ready_o,
     input  acq_job_t    job_i,
@@ -75,7 +76,7 @@ module ctr_sched_tb_engine
           result.count = 4'(peak_count_i);
           for (int k = 0; k < MAX_PEAKS; k++) begin
             if (k < peak_count_i) begin
-              result.peaks[k].row = 6'(10 + k);
+              result.peaks[k].row = peak_rows_i[k];
               result.peaks[k].bin = 8'(20 + 3 * k);
               result.peaks[k].hypothesis = 5'd8;
               result.peaks[k].value = 32'(1000 - k);

@@ -8,6 +8,10 @@ localparam logic [15:0] PEAK_POS = 16'h060;
 localparam logic [15:0] BUF_QUOTA = 16'h050;
 localparam logic [15:0] SLOT_QUOTA = 16'h060;
 localparam logic [15:0] WEIGHT = 16'h040;
+// At R = 100 the 23 guard rows clamp the window at both ends, and the snapshot of
+// 365 samples needs a period above 36,500 input samples
+localparam int EDGE_RATIOS[2] = '{64, 100};
+localparam int EDGE_PERIODS[2] = '{PERIOD, 40_000};
 
 function automatic set_status_t set_of(input int client, input int set);
   return set_status[{client_t'(client), set_id_t'(set)}];
@@ -351,6 +355,45 @@ task automatic test_handoff();
   wait_buffers_free(1, 64'(4 * PERIOD * CYCLES_PER_SAMPLE));
 endtask
 
+// Peaks on the edge rows are verified with their neighbours and hand off
+task automatic test_edge_rows();
+  int accepted;
+  int verified;
+  longint window;
+  longint deadline;
+  foreach (EDGE_RATIOS[r]) begin
+    $display("edge_rows: peaks on rows 63, 0, 62 and 1 at R = %0d, none verifies",
+             EDGE_RATIOS[r]);
+    @(negedge clk);
+    peak_rows = {6'd40, 6'd58, 6'd5, 6'd32, 6'd1, 6'd62, 6'd0, 6'd63};
+    peak_count = 4;
+    verify_cn0 = 16'(LOW_CN0);
+    verified = verify_jobs;
+    window = longint'(EDGE_PERIODS[r]) * CYCLES_PER_SAMPLE;
+    start_channel(7, 2, BURSTS, in_future(OFFER_LEAD), 1'b0, 4, EDGE_PERIODS[r], 1'b1,
+                  EDGE_RATIOS[r]);
+    deadline = cycle + (2 * BURSTS + 4) * window;
+    while (reports_for(2, 7) < 2 * r + 1 && cycle < deadline) @(posedge clk);
+    check(reports_for(2, 7) == 2 * r + 1, "the job of the edge rows was reported");
+    check(verify_jobs - verified == 4, $sformatf(
+          "%0d verification jobs for four peaks", verify_jobs - verified));
+
+    $display("edge_rows: the row 63 peak verifies and hands off at R = %0d", EDGE_RATIOS[r]);
+    @(negedge clk);
+    verify_cn0 = 16'(HIGH_CN0);
+    accepted = u_track.accepted_handoffs;
+    deadline = cycle + (BURSTS + 4) * window;
+    while (u_track.accepted_handoffs == accepted && cycle < deadline) @(posedge clk);
+    check(u_track.accepted_handoffs == accepted + 1, "the tracking bank accepted the hand-off");
+    deadline = cycle + 4 * window;
+    while (reports_for(2, 7) < 2 * r + 2 && cycle < deadline) @(posedge clk);
+    stop_channel(7, 2);
+    wait_buffers_free(2, 4 * window);
+  end
+  $display("edge_rows: %0d verification windows checked, %0d wrong", verify_jobs, window_errors);
+  check(verify_jobs == 10, "every verification window was checked");
+endtask
+
 // All clients saturate the engine through retained sets while every
 // channel's window reaches the correlator
 task automatic test_saturation(input int weights[NUM_CLIENTS], input int windows,
@@ -474,6 +517,7 @@ task automatic run_test(input string name);
     "overtake": test_overtake();
     "slots": test_slots();
     "handoff": test_handoff();
+    "edge_rows": test_edge_rows();
     "reserve": test_saturation(weights, 1, 64'd4_500_000, 0.15, 1'b1);
     "fairness": test_saturation(weights, windows, window_cycles, 0.05, 1'b1);
     default: begin
