@@ -29,9 +29,14 @@ CENTRE_HYPOTHESIS = 8
 SHIFT_MAX = 3
 
 
+def guard_rows(decim):
+    """Smallest G with 2 G R >= 4,500 + R, so 2,250 input samples of shift are covered."""
+    return -(-(4500 + decim) // (2 * decim))
+
+
 def make_job(decim, rng):
     start = int(rng.integers(0, 1 << 40))
-    return {"decim": decim, "guard_rows": -(-2304 // decim),
+    return {"decim": decim, "guard_rows": guard_rows(decim),
             "first_times": [start + k * SPACING for k in range(BURSTS)]}
 
 
