@@ -352,8 +352,9 @@ was also checked with the exact integer formulas above. At 1.5 GHz, with
 offsets 0 and *R* - 1 in either order, and every bin inside the Doppler limit
 with ``centre_freq`` = 0, the largest \|Δo\| is 36 at *R* = 64, 18 at
 *R* = 128 and 10 at *R* = 256, and never exceeds ``guard_rows(R)`` for any
-*R* from 64 to 256. The unit generator repeats this check every time it
-runs.
+*R* from 64 to 256. The vector generator of the ``acq_engine`` unit test
+(``make test``) repeats this check every time it runs, and the test compares
+``guard_rows(R)`` of the package with the formula for every *R*.
 
 With the centre away from 0, bins more than 40 kHz from it can be partial
 over a 3 s span at 1.5 GHz, for example absolute Doppler below -10 kHz with
