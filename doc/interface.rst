@@ -504,8 +504,10 @@ Offsets are from the channel window ``0x400 + 64 * n`` of the owner's page.
      - RW
      - [15:0] rate gain of the predictor; [18:16] rate gain shift, 0 to 7,
        the number of bits by which the rate correction is shifted left, so
-       that short periods can remove a frequency error in one period. Reset
-       ``0x1000`` (shift 0).
+       that short periods can remove a frequency error in one period;
+       [23:19] jerk gain shift, 0 to 31, the number of bits by which the jerk
+       correction is shifted right; [31:24] jerk gain. Reset ``0x80501000``
+       (rate gain 0x1000 with shift 0, jerk gain 128 with shift 10).
 
 Every channel register except ``CTRL`` and ``STATUS`` has a shadow and an
 active copy. A write goes to the shadow. The shadow becomes active at once

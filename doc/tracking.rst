@@ -77,8 +77,8 @@ Notation
 
 All quantities are integers. ``>>`` is an arithmetic shift right, that is a
 division rounded towards minus infinity. ``wrapN(x)`` keeps the low *N* bits
-of *x* and reads them as signed, ``sat32(x)`` limits *x* to
--2\ :sup:`31` to 2\ :sup:`31` - 1, and ``sN(x)`` reads the *N*-bit value *x*
+of *x* and reads them as signed, ``satN(x)`` limits *x* to
+-2\ :sup:`N-1` to 2\ :sup:`N-1` - 1, and ``sN(x)`` reads the *N*-bit value *x*
 as signed. Products are exact. Times of arrival are 48.6 fixed point
 (1/64 input sample) and wrap at 2\ :sup:`54`, and sample times wrap at
 2\ :sup:`48`. ``time_reached(a, b)`` is true when ``s48(a - b)`` is not
@@ -188,13 +188,16 @@ carrier phase advance over the step, converted to samples with *fs* /
    phi  = ((F * s) >> 32) + ((a * s * s) >> 49)       carrier advance, 2^-16 cycle
    d    = (phi * K) >> 42                            delay, 1/64 sample
    T'   = (T + 64 s - d) mod 2^54
-   F'   = wrap48(F + (((2 W + J) * s) >> 17))
-   W'   = wrap32(W + J)   if s != 0, else W
+   F'   = sat48(F + (((2 W + J) * s) >> 17))
+   W'   = sat32(W + J)   if s != 0, else W
    J'   = J
 
 *phi* is the integral of the cubic frequency model *F* + *W* *t* +
 *J* *t*\ :sup:`2` / (2 *s*) over the step, with 1/3 approximated by
-21,845 / 65,536. With *s* = 0 the state is unchanged.
+21,845 / 65,536. With *s* = 0 the state is unchanged. The sums for *F'* and
+*W'* are exact, and only the result is limited, so a state at the end of
+its range stays there instead of wrapping to the other end. *a*, *phi* and
+*d* never overflow (\|*phi*\| is below 2\ :sup:`50`).
 
 Processing a result
 -------------------
@@ -214,45 +217,244 @@ Measurement
 
 The window is measured when ``status`` is ``CORR_OK``, ``cn0`` is at least
 ``chan_cfg.lock_threshold`` and the lock state is not ``LOCK_ACQUIRING``.
-Otherwise it is a miss. With *g*\ :sub:`t`, *g*\ :sub:`f` and
-*g*\ :sub:`r` the unsigned gains ``gain_time``, ``gain_freq`` and
-``gain_rate``, and *k* the rate gain shift ``gain_rate_shift`` (0 to 7), a
+Otherwise it is a miss. With *g*\ :sub:`t`, *g*\ :sub:`f`, *g*\ :sub:`r` and
+*g*\ :sub:`j` the unsigned gains ``gain_time``, ``gain_freq``, ``gain_rate``
+and ``gain_jerk``, *k* the rate gain shift ``gain_rate_shift`` (0 to 7) and
+*k*\ :sub:`j` the jerk gain shift ``gain_jerk_shift`` (0 to 31), a
 measurement corrects the state:
 
 .. code-block:: text
 
    et = sat32(s54(toa - T))
    ef = resid_freq
-   T  = (T + ((et * gt) >> 16)) mod 2^54
-   F  = wrap48(F + ef * gf)
-   W  = wrap32(W + ((ef * gr * 2^k) >> 2))
-   J  = wrap32(J + ((ef * gr * 2^k) >> 5))
+   ct = (et * gt) >> 16
+   cf = ef * gf
+   cr = sat32((ef * gr * 2^k) >> 2)
+   cj = sat32((ef * gj * 2^10) >> kj)
+   T  = (T + ct) mod 2^54
+   F  = sat48(F + cf)
+   W  = sat32(W + cr)
+   J  = sat32(J + cj)
 
-The shift is applied to the exact product before the right shift, so the low
-bits of the rate and jerk corrections are not lost. On a miss the state is
-kept and the channel coasts. *g*\ :sub:`t` and *g*\ :sub:`f` are fractions
-in units of 2\ :sup:`-16`. The rate correction moves the frequency by
-*ef* *g*\ :sub:`r` 2\ :sup:`k` *P* / 2\ :sup:`34` over one period *P*, and
-the jerk term always takes 1/8 of the rate correction.
+The products are exact, and the shifts are applied to them before they are
+limited, so the low bits of the rate and jerk corrections are not lost. All
+four corrections are computed from the state before the measurement. On a
+miss the state is kept and the channel coasts. *g*\ :sub:`t` and
+*g*\ :sub:`f` are fractions in units of 2\ :sup:`-16`.
+
+Ranges of the predictor
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Every state and correction word of the predictor is limited to the range of
+its width, so no measurement and no propagation wraps it. *T* is a time and
+wraps at 2\ :sup:`54` like every time of arrival.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - Word
+     - Width
+     - Range and where it is limited
+   * - *T*
+     - u54
+     - Modulo 2\ :sup:`54`, not limited
+   * - *F*
+     - s48
+     - sat48 after the measurement correction and after each propagation
+       (±14.06 MHz, the NCO's whole frequency range)
+   * - *W*
+     - s32
+     - sat32 after the measurement correction and after each propagation
+       (±92,100 Hz/s)
+   * - *J*
+     - s32
+     - sat32 after the measurement correction
+   * - *et*
+     - s32
+     - sat32 of the time difference
+   * - *ct*
+     - s32
+     - Never limited, because \|*ct*\| is at most \|*et*\|
+   * - *cf*
+     - s48
+     - Never limited, because \|*ef* *g*\ :sub:`f`\| is below
+       2\ :sup:`47`
+   * - *cr*
+     - s32
+     - sat32 of the shifted product
+   * - *cj*
+     - s32
+     - sat32 of the shifted product
+
+The hand-off state and the centres are loaded from 32-bit words and are in
+range.
 
 Choosing the gains
 ~~~~~~~~~~~~~~~~~~
 
-A setting that removes a frequency step within three periods is
-*g*\ :sub:`f` = 65,535 and *g*\ :sub:`r` 2\ :sup:`k` = 2\ :sup:`34` / *P*.
-A 16-bit rate gain reaches this only for periods of 262,144 samples and more,
-so you set *k* for shorter periods. At ``PERIOD_MIN`` (32,768 samples) the setting is ``gain_rate`` =
-0x8000 and *k* = 4.
+Counted in frequency words and periods *P*, a measurement moves the
+frequency by *G*\ :sub:`f` *ef*, its change over one period by
+*G*\ :sub:`r` *ef*, and the change of that over one period by
+*G*\ :sub:`j` *ef*:
 
-With these gains a frequency step of size *D* that the first measured window
-after the step sees in full is removed within three periods. That window
-measures ``resid_freq`` = *D*, the next one about -*D* (the rate correction
-overshoots by the jerk term), and from the fourth window on every residual is
-below *D* / 16 in magnitude and decays by about 0.87 per period. The slow
-decay is set by the fixed jerk fraction, not by the gains. The rate word
-limits the step. After the first correction *W* + *J* is 1.125 *D*
-2\ :sup:`32` / *P*, so *D* must stay below *P* / 2.25 frequency words
-(14,563 words or about 95 Hz at ``PERIOD_MIN``), or *W* wraps.
+.. code-block:: text
+
+   Gf = gf / 2^16
+   Gr = gr 2^k P / 2^34
+   Gj = gj 2^10 P / 2^(32 + kj)
+
+You set the three gains from one number, the pole *p* (0 to below 1) that
+the predictor's error takes after each period. Placing all three poles of the
+loop at *p* gives
+
+.. code-block:: text
+
+   Gf = 1 - p^3
+   Gr = 1.5 (1 - p)^2 (1 + p)
+   Gj = (1 - p)^3
+
+and in register units
+
+.. code-block:: text
+
+   gain_freq       = min(round(2^16 Gf), 65,535)
+   gain_rate_shift = the smallest k for which gain_rate is at most 65,535
+   gain_rate       = round(Gr 2^(34 - k) / P)
+   gain_jerk_shift = the largest kj up to 31 for which gain_jerk is at most 255
+   gain_jerk       = round(Gj 2^(22 + kj) / P)
+
+Because no pole is slower than the others, the error of a step decays at the
+rate of *p* without a slow tail. *p* = 0 removes a frequency step in three
+periods, and a larger *p* averages more measurements. A frequency step of
+size *D* that the first measured window after it sees in full leaves every
+residual below *D* / 16 from period *n*\ :sub:`f` on, counting that window as
+period 0. A step of the Doppler rate at the time of a measured window, after
+which the frequency moves by *D* per period, leaves every residual below
+*D* / 4 from period *n*\ :sub:`r` on, counting that window as period 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 12 14 14 14 24
+
+   * - *p*
+     - *n*\ :sub:`f`
+     - *n*\ :sub:`r`
+     - *B*\ :sub:`L` *T*
+     - *c*\ :sub:`f`
+     - *c*\ :sub:`r`
+     - Use
+   * - 0
+     - 3
+     - 3
+     - 0.50
+     - 1.00
+     - 2.55
+     - Pull-in at high C/N0
+   * - 0.5
+     - 8
+     - 7
+     - 0.40
+     - 0.90
+     - 0.64
+     -
+   * - 0.75
+     - 10
+     - 18
+     - 0.23
+     - 0.68
+     - 0.19
+     -
+   * - 0.9
+     - 25
+     - 62
+     - 0.10
+     - 0.45
+     - 0.044
+     -
+   * - 0.95
+     - 51
+     - 146
+     - 0.051
+     - 0.32
+     - 0.015
+     -
+   * - 0.99
+     - 258
+     - 955
+     - 0.010
+     - 0.14
+     - 0.0013
+     - Narrowest at ``PERIOD_MIN``
+
+*B*\ :sub:`L` is the loop's noise bandwidth and *T* = *P* / *fs* the period
+in seconds. For *p* of 0.8 and more, *B*\ :sub:`L` *T* is within 5 % of
+1 - *p*. With *σ* the standard deviation of ``resid_freq`` of one measurement,
+the predicted frequency has a noise of *c*\ :sub:`f` *σ* and the rate a noise
+of *c*\ :sub:`r` *σ* / *T*.
+
+To choose the gains for a period and a C/N0:
+
+#. Estimate *σ* at the channel's C/N0. For a preamble of *L* symbols at
+   decimation *R* the coherent time is *T*\ :sub:`c` = 4 *L* *R* / *fs*, and
+   the frequency noise is at least
+   √12 / (2π *T*\ :sub:`c` √(*T*\ :sub:`c` C/N0)) Hz, with C/N0 as a ratio
+   in Hz (124 Hz for 64 symbols at *R* = 64 and 50 dB-Hz). The correlator
+   reaches this bound only at high C/N0, so use the measured noise where you
+   have it.
+#. Take the smallest *p* of the table for which the rate noise
+   *c*\ :sub:`r` *σ* / *T* is within what you accept, and check that
+   *n*\ :sub:`f` *T* is within the time you allow for a pull-in.
+#. Compute the registers as above.
+
+Keep ``gain_rate`` above about 100, because a smaller value moves the poles
+by its rounding. That limits *p* to about 0.99 at ``PERIOD_MIN`` and to
+smaller values at long periods, where the rate gain has few bits.
+
+.. list-table:: Examples
+   :header-rows: 1
+   :widths: 22 10 14 14 10 14 16
+
+   * - *P*
+     - *p*
+     - ``gain_freq``
+     - ``gain_rate``
+     - *k*
+     - ``gain_jerk``
+     - *k*\ :sub:`j`
+   * - 32,768
+     - 0.5
+     - 57,344
+     - 36,864
+     - 3
+     - 128
+     - 3
+   * - 32,768
+     - 0.9
+     - 17,760
+     - 14,942
+     - 0
+     - 131
+     - 10
+   * - 281,250
+     - 0.9
+     - 17,760
+     - 1,741
+     - 0
+     - 244
+     - 14
+   * - 2\ :sup:`32` - 1
+     - 0
+     - 65,535
+     - 6
+     - 0
+     - 128
+     - 17
+
+The reset gains (``gain_freq`` and ``gain_time`` 0x4000, ``gain_rate``
+0x1000 with *k* = 0, ``gain_jerk`` 128 with *k*\ :sub:`j` = 10) are not a
+pole placement. Their jerk correction is 1/8 of the rate correction. Set the
+gains for the channel's period before you enable it.
 
 Lock state and misses
 ~~~~~~~~~~~~~~~~~~~~~

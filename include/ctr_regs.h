@@ -153,12 +153,15 @@
   (((uint32_t)(threshold_8p8) & 0xFFFFu) | (((uint32_t)(misses) & 0xFu) << 16))
 #define CTR_GAIN_RATE(gain, shift) \
   (((uint32_t)(gain) & 0xFFFFu) | (((uint32_t)(shift) & 0x7u) << 16))
+#define CTR_GAIN_JERK(gain, shift) \
+  ((((uint32_t)(shift) & 0x1Fu) << 19) | (((uint32_t)(gain) & 0xFFu) << 24))
 
 /* Limits of the channel registers; values outside them are refused */
 #define CTR_FORMAT_OFFSETS_MIN       10u
 #define CTR_FORMAT_OFFSETS_MAX       64u
 #define CTR_PERIOD_MIN               32768u
 #define CTR_GAIN_RATE_SHIFT_MAX      7u
+#define CTR_GAIN_JERK_SHIFT_MAX      31u
 
 /* Reset values */
 #define CTR_CARRIER_FREQ_RESET       1600000000u
@@ -174,7 +177,7 @@
 #define CTR_CHAN_LOCK_RESET          0x41E00u
 #define CTR_CHAN_GAIN_TIME_RESET     0x4000u
 #define CTR_CHAN_GAIN_FREQ_RESET     0x4000u
-#define CTR_CHAN_GAIN_RATE_RESET     0x1000u
+#define CTR_CHAN_GAIN_RATE_RESET     0x80501000u
 
 /* Record layout, 32 bytes, word 0 first */
 typedef struct {
