@@ -336,6 +336,8 @@ package ctr_pkg;
     logic [15:0]        gain_freq;
     logic [15:0]        gain_rate;
     logic [2:0]         gain_rate_shift;
+    logic [7:0]         gain_jerk;
+    logic [4:0]         gain_jerk_shift;
   } chan_cfg_t;
 
   // Ring settings from the management and client pages

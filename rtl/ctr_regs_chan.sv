@@ -45,6 +45,8 @@ module ctr_regs_chan
   localparam logic [15:0] GAIN_TIME_RESET = 16'h4000;
   localparam logic [15:0] GAIN_FREQ_RESET = 16'h4000;
   localparam logic [15:0] GAIN_RATE_RESET = 16'h1000;
+  localparam logic [7:0] GAIN_JERK_RESET = 8'd128;
+  localparam logic [4:0] GAIN_JERK_SHIFT_RESET = 5'd10;
 
   chan_cfg_t shadow_q;
   chan_cfg_t shadow_d;
@@ -70,6 +72,8 @@ module ctr_regs_chan
     cfg.gain_time = GAIN_TIME_RESET;
     cfg.gain_freq = GAIN_FREQ_RESET;
     cfg.gain_rate = GAIN_RATE_RESET;
+    cfg.gain_jerk = GAIN_JERK_RESET;
+    cfg.gain_jerk_shift = GAIN_JERK_SHIFT_RESET;
     return cfg;
   endfunction
 
@@ -111,6 +115,8 @@ module ctr_regs_chan
         REG_GAIN_RATE: begin
           shadow_d.gain_rate = wdata_i[15:0];
           shadow_d.gain_rate_shift = wdata_i[18:16];
+          shadow_d.gain_jerk_shift = wdata_i[23:19];
+          shadow_d.gain_jerk = wdata_i[31:24];
         end
         default: ;
       endcase
@@ -182,6 +188,8 @@ module ctr_regs_chan
       REG_GAIN_RATE: begin
         rdata_o[15:0]  = shadow_q.gain_rate;
         rdata_o[18:16] = shadow_q.gain_rate_shift;
+        rdata_o[23:19] = shadow_q.gain_jerk_shift;
+        rdata_o[31:24] = shadow_q.gain_jerk;
       end
       default: ;
     endcase
