@@ -409,7 +409,10 @@ To choose the gains for a period and a C/N0:
 
 Keep ``gain_rate`` above about 100, because a smaller value moves the poles
 by its rounding. That limits *p* to about 0.99 at ``PERIOD_MIN`` and to
-smaller values at long periods, where the rate gain has few bits.
+smaller values at long periods, where the rate gain has few bits. The pole
+placement also needs periods below 2\ :sup:`31` samples (76 s), because the
+NCO frequency of a longer period's window is wrong by the rate times the
+excess (see "Next window").
 
 .. list-table:: Examples
    :header-rows: 1
@@ -443,13 +446,13 @@ smaller values at long periods, where the rate gain has few bits.
      - 0
      - 244
      - 14
-   * - 2\ :sup:`32` - 1
+   * - 2\ :sup:`31` - 1
      - 0
      - 65,535
-     - 6
+     - 12
      - 0
      - 128
-     - 17
+     - 16
 
 The reset gains (``gain_freq`` and ``gain_time`` 0x4000, ``gain_rate``
 0x1000 with *k* = 0, ``gain_jerk`` 128 with *k*\ :sub:`j` = 10) are not a
@@ -518,6 +521,10 @@ the window and its NCO update are:
    Tn     = T' >> 6
    fE     = wrap48(F' - ((W' * sat32(s48(Tn - E))) >> 16))
    fS     = wrap48(F' - ((W' * sat32(s48(Tn - start))) >> 16))
+
+The time from *E* to the window is limited to 2\ :sup:`31` - 1 samples in
+*fE*. With a period of more than about 2\ :sup:`31` samples and a rate that
+is not zero, the NCO frequency at the window then differs from *F'*.
 
 If ``time_reached(start, E + settle(R))`` is false, the window would start
 before the slot has settled after the update, so it cannot be captured. It is
