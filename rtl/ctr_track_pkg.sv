@@ -24,6 +24,9 @@ package ctr_track_pkg;
   // Rate correction before the shift right, with room for the rate gain shift
   localparam int unsigned RATE_CORR_W = 56;
 
+  // Jerk product moved up by 10 bits before the jerk gain shift
+  localparam int unsigned JERK_CORR_W = 51;
+
   typedef logic signed [FREQ_W-1:0] freq_t;
 
   // Digits of a ctr_mult operand, the top digit one bit wider
@@ -44,6 +47,28 @@ package ctr_track_pkg;
 
   // Latency of ctr_track_add
   localparam int unsigned ADD_LATENCY = 2;
+
+  // One-stage adds, the upper half chosen by the carry of the lower half
+  // A plain add operator here becomes a ripple chain that takes the whole cycle.
+  function automatic logic [32:0] add33(logic [32:0] a, logic [32:0] b);
+    logic [16:0] low;
+    logic [16:0] high_zero;
+    logic [16:0] high_one;
+    low = {1'b0, a[15:0]} + {1'b0, b[15:0]};
+    high_zero = a[32:16] + b[32:16];
+    high_one = a[32:16] + b[32:16] + 17'd1;
+    return {low[16] ? high_one : high_zero, low[15:0]};
+  endfunction
+
+  function automatic logic [33:0] add34(logic [33:0] a, logic [33:0] b);
+    logic [17:0] low;
+    logic [16:0] high_zero;
+    logic [16:0] high_one;
+    low = {1'b0, a[16:0]} + {1'b0, b[16:0]};
+    high_zero = a[33:17] + b[33:17];
+    high_one = a[33:17] + b[33:17] + 17'd1;
+    return {low[17] ? high_one : high_zero, low[16:0]};
+  endfunction
 
   // What a datapath token does
   typedef enum logic [1:0] {
@@ -124,7 +149,14 @@ package ctr_track_pkg;
     toa_t                          time_corr;
     freq_t                         freq_corr;
     logic [2:0]                    rate_shift;
+    logic [4:0]                    jerk_shift;
     logic signed [RATE_CORR_W-1:0] rate_corr;
+    logic signed [JERK_CORR_W-1:0] jerk_corr;
+    logic signed [31:0]            rate_limited;
+    logic signed [31:0]            jerk_limited;
+    logic signed [32:0]            rate_sum;
+    logic signed [32:0]            jerk_sum;
+    logic signed [FREQ_W:0]        freq_updated;
     logic signed [31:0]            record_rate;
 
     // Record fields
@@ -154,10 +186,12 @@ package ctr_track_pkg;
 
     // Propagation
     toa_t                     toa_step;
+    logic signed [32:0]       rate_added;
     logic signed [31:0]       rate_next;
     logic signed [33:0]       rate_twice;
     logic [STEP_SQUARE_W-1:0] step_square;
-    freq_t                    freq_advance;
+    logic signed [FREQ_W:0]   freq_advance;
+    logic signed [FREQ_W+1:0] freq_advanced;
     freq_t                    freq_next;
     logic signed [51:0]       phase_linear;
     logic signed [51:0]       phase_cubic;

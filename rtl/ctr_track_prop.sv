@@ -39,11 +39,13 @@ module ctr_track_prop
   localparam int unsigned ST_SEL = 1;
   localparam int unsigned ST_TWICE = ST_SEL + 1;
   localparam int unsigned ST_DUE = ST_TWICE + 1;
+  localparam int unsigned ST_RNEXT = ST_TWICE + 1;
   localparam int unsigned ST_LIMITS = ST_SEL + LA + 1;
   localparam int unsigned ST_SPAN = ST_SEL + L_SPAN + 1;
   localparam int unsigned ST_OFFSET = ST_SPAN + 1;
   localparam int unsigned ST_ADV = ST_TWICE + L_ADV + 1;
-  localparam int unsigned ST_FNEXT = ST_ADV + LA + 1;
+  localparam int unsigned ST_FSUM = ST_ADV + LA + 1;
+  localparam int unsigned ST_FNEXT = ST_FSUM + 1;
   localparam int unsigned LAUNCH_CUBIC = ST_SEL + L_THIRD;
   localparam int unsigned LAUNCH_CUBE = LAUNCH_CUBIC + LA;
   localparam int unsigned ST_CUBE = LAUNCH_CUBE + L_CUBE + 1;
@@ -78,6 +80,21 @@ module ctr_track_prop
       return -32'sh8000_0000;
     end
     return value[31:0];
+  endfunction
+
+  // Limit a sum that is one or two bits wider than its result
+  function automatic logic signed [31:0] limit33(input logic signed [32:0] value);
+    if (value[32] != value[31]) begin
+      return value[32] ? -32'sh8000_0000 : 32'sh7fff_ffff;
+    end
+    return value[31:0];
+  endfunction
+
+  function automatic freq_t limit50(input logic signed [FREQ_W+1:0] value);
+    if (value[FREQ_W+1:FREQ_W-1] != '0 && value[FREQ_W+1:FREQ_W-1] != '1) begin
+      return value[FREQ_W+1] ? {1'b1, {(FREQ_W - 1) {1'b0}}} : {1'b0, {(FREQ_W - 1) {1'b1}}};
+    end
+    return value[FREQ_W-1:0];
   endfunction
 
   // Configuration of the token's channel, padded to every channel number
@@ -209,7 +226,7 @@ module ctr_track_prop
   sample_time_t        earliest;
   sample_time_t        handoff_limit;
   toa_t                outstanding_half;
-  freq_t               freq_next;
+  logic         [49:0] freq_advanced;
   logic         [51:0] phi;
   toa_t                toa_next;
   toa_t                start_toa;
@@ -261,13 +278,13 @@ module ctr_track_prop
   );
 
   ctr_track_add #(
-      .WIDTH(FREQ_W)
+      .WIDTH(FREQ_W + 2)
   ) u_add_freq_next (
       .clk_i  (clk_i),
-      .a_i    (tok_q[ST_ADV].prop_freq),
-      .b_i    (tok_q[ST_ADV].freq_advance),
+      .a_i    ((FREQ_W + 2)'(tok_q[ST_ADV].prop_freq)),
+      .b_i    ((FREQ_W + 2)'(tok_q[ST_ADV].freq_advance)),
       .carry_i(1'b0),
-      .sum_o  (freq_next)
+      .sum_o  (freq_advanced)
   );
 
   ctr_track_add #(
@@ -427,10 +444,17 @@ module ctr_track_prop
     begin
       track_token_t t;
       t = tok_q[ST_TWICE-1];
-      tok_d[ST_TWICE].rate_twice = (34'(t.prop_rate) <<< 1) + 34'(t.prop_jerk);
-      tok_d[ST_TWICE].rate_next = (t.step == '0) ? t.prop_rate : t.prop_rate + t.prop_jerk;
+      tok_d[ST_TWICE].rate_twice = add34(34'(t.prop_rate) <<< 1, 34'(t.prop_jerk));
+      tok_d[ST_TWICE].rate_added = add33(33'(t.prop_rate), 33'(t.prop_jerk));
       tok_d[ST_TWICE].step_square = (t.step == '0) ? '0 : STEP_SQUARE_W'(t.period_square);
       tok_d[ST_TWICE].handoff_next = t.open_seq + 32'd1;
+    end
+
+    // Limit the next rate
+    begin
+      track_token_t t;
+      t = tok_q[ST_RNEXT-1];
+      tok_d[ST_RNEXT].rate_next = (t.step == '0) ? t.prop_rate : limit33(t.rate_added);
     end
 
     // Find a pending hand-off that is due at the next window
@@ -450,8 +474,9 @@ module ctr_track_prop
     tok_d[ST_OFFSET].start_offset = {tok_q[ST_OFFSET-1].half_span, 6'd0} - 24'd32;
 
     // Frequency and phase advance
-    tok_d[ST_ADV].freq_advance = freq_t'(advance_product >>> 17);
-    tok_d[ST_FNEXT].freq_next = freq_next;
+    tok_d[ST_ADV].freq_advance = (FREQ_W + 1)'(advance_product >>> 17);
+    tok_d[ST_FSUM].freq_advanced = $signed(freq_advanced);
+    tok_d[ST_FNEXT].freq_next = limit50(tok_q[ST_FNEXT-1].freq_advanced);
     tok_d[ST_LINEAR].phase_linear = 52'(linear_product >>> 32);
     tok_d[ST_CUBE].phase_cubic = 52'(cube_product >>> 49);
     tok_d[ST_PHI].phi = $signed(phi);
@@ -512,6 +537,11 @@ module ctr_track_prop
   assign out_valid_o = valid_q[LAST];
   assign out_token_o = tok_q[LAST];
 
+  // Tokens that change the predictor state, for the range checks below
+  function automatic logic propagates(input track_token_t t);
+    return (t.op == OP_RESULT && t.running) || t.op == OP_START || (t.op == OP_HANDOFF && t.accept);
+  endfunction
+
   // verilator lint_on UNUSEDSIGNAL
 
   // One token per channel in the datapath
@@ -524,6 +554,24 @@ module ctr_track_prop
                   valid_q[s] && valid_q[u] |-> tok_q[s].channel != tok_q[u].channel)
     end
   end
+
+  // Propagated words keep the sign of their exact value
+  logic rate_propagates;
+  logic rate_check;
+  logic freq_check;
+  logic advance_check;
+
+  assign rate_propagates = propagates(tok_q[ST_RNEXT]);
+  assign rate_check = valid_q[ST_RNEXT] && rate_propagates && tok_q[ST_RNEXT].step != '0;
+  assign freq_check = valid_q[ST_FNEXT] && propagates(tok_q[ST_FNEXT]);
+  assign advance_check = valid_q[ST_ADV-1] && propagates(tok_q[ST_ADV-1]);
+
+  `CTR_ASSERT(rate_next_sign_a,
+              rate_check |-> tok_q[ST_RNEXT].rate_next[31] == tok_q[ST_RNEXT].rate_added[32])
+  `CTR_ASSERT(
+      freq_next_sign_a,
+      freq_check |-> tok_q[ST_FNEXT].freq_next[FREQ_W-1] == tok_q[ST_FNEXT].freq_advanced[FREQ_W+1])
+  `CTR_ASSERT(freq_advance_range_a, advance_check |-> advance_product[66] == advance_product[65])
   // verilator lint_on SYNCASYNCNET
 
 endmodule

@@ -44,8 +44,11 @@ module ctr_track_update
   localparam int unsigned LAUNCH_A = ST_SAT;
   localparam int unsigned ST_SHIFT = LAUNCH_A + 1;
   localparam int unsigned ST_GAIN = LAUNCH_A + L_GAIN + 1;
-  localparam int unsigned ST_RATEC = ST_GAIN + 1;
+  localparam int unsigned ST_LIMIT = ST_GAIN + 1;
+  localparam int unsigned ST_RJSUM = ST_LIMIT + 1;
+  localparam int unsigned ST_RATEC = ST_RJSUM + 1;
   localparam int unsigned ST_CORR = ST_GAIN + LA + 1;
+  localparam int unsigned ST_FSAT = ST_CORR + 1;
   localparam int unsigned ST_SQUARE = LAUNCH_A + L_SQUARE + 1;
 
   // Record stages
@@ -53,7 +56,7 @@ module ctr_track_update
   localparam int unsigned ST_DOPR = ST_DOPP + LA + 1;
   localparam int unsigned ST_DOP = ST_DOPR + 1;
   localparam int unsigned ST_RATEP = ST_RATEC + L_RATE + 1;
-  localparam int unsigned ST_RATE = ST_RATEP + LA + 1;
+  localparam int unsigned ST_RATE = ST_RATEP + 1;
   localparam int unsigned ST_P1 = LAUNCH_A + LA + 1;
   localparam int unsigned ST_PF = LAUNCH_A + L_PF + 1;
   localparam int unsigned LAUNCH_PRR = LAUNCH_A + L_PF;
@@ -63,12 +66,11 @@ module ctr_track_update
   localparam int unsigned LAUNCH_P3 = max2(ST_P2, ST_PRR);
   localparam int unsigned ST_PHASE = LAUNCH_P3 + LA + 1;
   localparam int unsigned ST_REC = max2(max2(ST_PHASE, ST_RATE), ST_DOP);
-  localparam int unsigned LAST = max2(max2(ST_REC, ST_CORR), ST_SQUARE);
+  localparam int unsigned LAST = max2(max2(ST_REC, ST_FSAT), ST_SQUARE);
 
-  if (ST_MEAS >= LAUNCH_A || ST_FSUM > LAUNCH_A) begin : g_stage_check
+  if (ST_MEAS >= LAUNCH_A || ST_FSUM > LAUNCH_A || ST_RATEC > ST_CORR) begin : g_stage_check
     $error("ctr_track_update: stage order broken");
   end
-
 
   logic         valid_q[LAST+1];
   track_token_t tok_q  [LAST+1];
@@ -84,6 +86,21 @@ module ctr_track_update
       return -32'sh8000_0000;
     end
     return value[31:0];
+  endfunction
+
+  // Limit a sum that is one bit wider than its result
+  function automatic logic signed [31:0] limit33(input logic signed [32:0] value);
+    if (value[32] != value[31]) begin
+      return value[32] ? -32'sh8000_0000 : 32'sh7fff_ffff;
+    end
+    return value[31:0];
+  endfunction
+
+  function automatic freq_t limit49(input logic signed [FREQ_W:0] value);
+    if (value[FREQ_W] != value[FREQ_W-1]) begin
+      return value[FREQ_W] ? {1'b1, {(FREQ_W - 1) {1'b0}}} : {1'b0, {(FREQ_W - 1) {1'b1}}};
+    end
+    return value[FREQ_W-1:0];
   endfunction
 
   // Configuration of the token's channel at the stages that read it
@@ -157,6 +174,7 @@ module ctr_track_update
   logic signed [        48:0] time_product;
   logic signed [        48:0] freq_product;
   logic signed [        48:0] rate_product;
+  logic signed [        40:0] jerk_product;
   logic signed [        60:0] doppler_product;
   logic signed [        60:0] rate_record_product;
   logic signed [SQUARE_W-1:0] square_product;
@@ -195,6 +213,17 @@ module ctr_track_update
   );
 
   ctr_mult #(
+      .A_W    (32),
+      .B_W    (9),
+      .LATENCY(L_GAIN)
+  ) u_mult_jerk (
+      .clk_i(clk_i),
+      .a_i  (tok_q[LAUNCH_A].resid),
+      .b_i  ($signed({1'b0, cfg_launch.gain_jerk})),
+      .p_o  (jerk_product)
+  );
+
+  ctr_mult #(
       .A_W    (33),
       .B_W    (28),
       .LATENCY(L_DOP)
@@ -217,8 +246,8 @@ module ctr_track_update
   );
 
   // Corrected time and frequency
-  toa_t  toa_corrected;
-  freq_t freq_corrected;
+  toa_t                   toa_corrected;
+  logic signed [FREQ_W:0] freq_corrected;
 
   ctr_track_add #(
       .WIDTH(TOA_W)
@@ -231,18 +260,17 @@ module ctr_track_update
   );
 
   ctr_track_add #(
-      .WIDTH(FREQ_W)
+      .WIDTH(FREQ_W + 1)
   ) u_add_freq_corr (
       .clk_i  (clk_i),
-      .a_i    (tok_q[ST_GAIN].state.freq),
-      .b_i    (tok_q[ST_GAIN].freq_corr),
+      .a_i    ((FREQ_W + 1)'(tok_q[ST_GAIN].state.freq)),
+      .b_i    ((FREQ_W + 1)'(tok_q[ST_GAIN].freq_corr)),
       .carry_i(1'b0),
       .sum_o  (freq_corrected)
   );
 
   // Record rounding
   logic [63:0] doppler_round;
-  logic [63:0] rate_round;
 
   ctr_mult #(
       .A_W    (32),
@@ -263,16 +291,6 @@ module ctr_track_update
       .b_i    (64'd8_388_608),
       .carry_i(1'b0),
       .sum_o  (doppler_round)
-  );
-
-  ctr_track_add #(
-      .WIDTH(64)
-  ) u_add_rate_round (
-      .clk_i  (clk_i),
-      .a_i    (tok_q[ST_RATEP].rate_product),
-      .b_i    (64'h8000_0000),
-      .carry_i(1'b0),
-      .sum_o  (rate_round)
   );
 
   // Carrier phase at the preamble start
@@ -361,7 +379,7 @@ module ctr_track_update
       tok_d[s] = tok_q[s-1];
     end
 
-    tok_d[ST_FSUM].freq_sum = 33'(tok_q[ST_FSUM-1].nco.freq) + 33'(tok_q[ST_FSUM-1].resid);
+    tok_d[ST_FSUM].freq_sum = add33(33'(tok_q[ST_FSUM-1].nco.freq), 33'(tok_q[ST_FSUM-1].resid));
     tok_d[ST_DIFF].time_diff = time_diff;
     tok_d[ST_DIFF].phase_diff = phase_diff;
     tok_d[ST_DIFF].epoch = epoch;
@@ -449,28 +467,49 @@ module ctr_track_update
 
     // Apply the gains
     tok_d[ST_SHIFT].rate_shift = cfg_launch.gain_rate_shift;
-    tok_d[ST_GAIN].time_corr   = toa_t'(54'(time_product) >>> 16);
-    tok_d[ST_GAIN].freq_corr   = freq_t'(freq_product);
-    tok_d[ST_GAIN].rate_corr   = RATE_CORR_W'(rate_product) <<< tok_q[ST_GAIN-1].rate_shift;
+    tok_d[ST_SHIFT].jerk_shift = cfg_launch.gain_jerk_shift;
+    tok_d[ST_GAIN].time_corr = toa_t'(54'(time_product) >>> 16);
+    tok_d[ST_GAIN].freq_corr = freq_t'(freq_product);
+    tok_d[ST_GAIN].rate_corr = RATE_CORR_W'(rate_product) <<< tok_q[ST_GAIN-1].rate_shift;
+    tok_d[ST_GAIN].jerk_corr = (JERK_CORR_W'(jerk_product) <<< 10) >>> tok_q[ST_GAIN-1].jerk_shift;
 
-    // Correct the rate and jerk, and pick the rate of the record
+    // Limit the rate and jerk corrections
+    tok_d[ST_LIMIT].rate_limited = sat32(64'(tok_q[ST_LIMIT-1].rate_corr >>> 2));
+    tok_d[ST_LIMIT].jerk_limited = sat32(64'(tok_q[ST_LIMIT-1].jerk_corr));
+
+    // Add them to the state
+    tok_d[ST_RJSUM].rate_sum =
+        add33(33'(tok_q[ST_RJSUM-1].state.rate), 33'(tok_q[ST_RJSUM-1].rate_limited));
+    tok_d[ST_RJSUM].jerk_sum =
+        add33(33'(tok_q[ST_RJSUM-1].state.jerk), 33'(tok_q[ST_RJSUM-1].jerk_limited));
+
+    // Limit the rate and jerk, and pick the rate of the record
     begin
       track_token_t t;
       t = tok_q[ST_RATEC-1];
       tok_d[ST_RATEC].record_rate = t.first ? t.state.rate : t.prop_rate;
       if (t.op == OP_RESULT && t.first && t.running && t.measured) begin
-        tok_d[ST_RATEC].state.rate  = t.state.rate + 32'(t.rate_corr >>> 2);
-        tok_d[ST_RATEC].state.jerk  = t.state.jerk + 32'(t.rate_corr >>> 5);
-        tok_d[ST_RATEC].record_rate = t.state.rate + 32'(t.rate_corr >>> 2);
+        tok_d[ST_RATEC].state.rate  = limit33(t.rate_sum);
+        tok_d[ST_RATEC].state.jerk  = limit33(t.jerk_sum);
+        tok_d[ST_RATEC].record_rate = limit33(t.rate_sum);
+      end
+    end
+
+    // Correct the time, and limit the frequency a stage later
+    begin
+      track_token_t t;
+      t = tok_q[ST_CORR-1];
+      tok_d[ST_CORR].freq_updated = freq_corrected;
+      if (t.op == OP_RESULT && t.first && t.running && t.measured) begin
+        tok_d[ST_CORR].state.toa = toa_corrected;
       end
     end
 
     begin
       track_token_t t;
-      t = tok_q[ST_CORR-1];
+      t = tok_q[ST_FSAT-1];
       if (t.op == OP_RESULT && t.first && t.running && t.measured) begin
-        tok_d[ST_CORR].state.toa  = toa_corrected;
-        tok_d[ST_CORR].state.freq = freq_corrected;
+        tok_d[ST_FSAT].state.freq = limit49(t.freq_updated);
       end
     end
 
@@ -481,7 +520,8 @@ module ctr_track_update
     tok_d[ST_DOPR].doppler_round = doppler_round;
     tok_d[ST_DOP].doppler = sat32($signed(tok_q[ST_DOP-1].doppler_round) >>> 24);
     tok_d[ST_RATEP].rate_product = 64'(rate_record_product);
-    tok_d[ST_RATE].doppler_rate = rate_round[63:32];
+    tok_d[ST_RATE].doppler_rate = 32
+        '(add33(33'(tok_q[ST_RATE-1].rate_product[63:32]), 33'(tok_q[ST_RATE-1].rate_product[31])));
     tok_d[ST_P1].phase_part = phase_part;
     tok_d[ST_PF].phase_freq = 48'(phase_freq_product >>> 22);
     tok_d[ST_PRR].phase_rate = 48'(phase_rate_product >>> 61);
@@ -508,6 +548,11 @@ module ctr_track_update
   assign out_valid_o = valid_q[LAST];
   assign out_token_o = tok_q[LAST];
 
+  // Tokens that change the predictor state, for the range checks below
+  function automatic logic corrects(input track_token_t t);
+    return t.op == OP_RESULT && t.first && t.running && t.measured;
+  endfunction
+
   // verilator lint_on UNUSEDSIGNAL
 
   // One token per channel in the datapath
@@ -520,6 +565,38 @@ module ctr_track_update
                   valid_q[s] && valid_q[u] |-> tok_q[s].channel != tok_q[u].channel)
     end
   end
+
+  // Predictor words stay in range and keep the sign of their exact value
+  logic gain_check;
+  logic product_check;
+  logic limit_check;
+  logic rate_check;
+  logic freq_check;
+  logic time_corr_fits;
+
+  assign gain_check = valid_q[ST_GAIN] && corrects(tok_q[ST_GAIN]);
+  assign product_check = valid_q[ST_GAIN-1] && corrects(tok_q[ST_GAIN-1]);
+  assign limit_check = valid_q[ST_LIMIT] && corrects(tok_q[ST_LIMIT]);
+  assign rate_check = valid_q[ST_RATEC] && corrects(tok_q[ST_RATEC]);
+  assign freq_check = valid_q[ST_FSAT] && corrects(tok_q[ST_FSAT]);
+  assign time_corr_fits = tok_q[ST_GAIN].time_corr[TOA_W-1:31] == '0 ||
+      tok_q[ST_GAIN].time_corr[TOA_W-1:31] == '1;
+
+  `CTR_ASSERT(time_corr_range_a, gain_check |-> time_corr_fits)
+  `CTR_ASSERT(freq_corr_range_a, product_check |-> freq_product[48] == freq_product[47])
+  `CTR_ASSERT(
+      rate_corr_sign_a,
+      limit_check |-> tok_q[ST_LIMIT].rate_limited[31] == tok_q[ST_LIMIT].rate_corr[RATE_CORR_W-1])
+  `CTR_ASSERT(
+      jerk_corr_sign_a,
+      limit_check |-> tok_q[ST_LIMIT].jerk_limited[31] == tok_q[ST_LIMIT].jerk_corr[JERK_CORR_W-1])
+  `CTR_ASSERT(rate_sign_a,
+              rate_check |-> tok_q[ST_RATEC].state.rate[31] == tok_q[ST_RATEC].rate_sum[32])
+  `CTR_ASSERT(jerk_sign_a,
+              rate_check |-> tok_q[ST_RATEC].state.jerk[31] == tok_q[ST_RATEC].jerk_sum[32])
+  `CTR_ASSERT(
+      freq_sign_a,
+      freq_check |-> tok_q[ST_FSAT].state.freq[FREQ_W-1] == tok_q[ST_FSAT].freq_updated[FREQ_W])
   // verilator lint_on SYNCASYNCNET
 
 endmodule

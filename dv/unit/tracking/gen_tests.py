@@ -77,12 +77,12 @@ class Scenario:
     def write_cfg(self, c, cfg, wait=400):
         ch = self.bank.ch[c]
         self.stim.append("cfg {:x} {:x} {:x} {:x} {:x} {:x} {:x} {:x} {:x} {:x} {:x} {:x} {:x} {:x} "
-                         "{:x} {:x} {:x} {:x}".format(
+                         "{:x} {:x} {:x} {:x} {:x} {:x}".format(
                              c, cfg.enable, cfg.warm, cfg.preamble, cfg.preamble_len, cfg.decim,
                              cfg.offsets, cfg.period, cfg.start, tm.mask(cfg.centre_freq, 32),
                              tm.mask(cfg.centre_rate, 32), cfg.lock_threshold, cfg.miss_limit,
                              cfg.gain_time, cfg.gain_freq, cfg.gain_rate, cfg.owner,
-                             cfg.gain_rate_shift))
+                             cfg.gain_rate_shift, cfg.gain_jerk, cfg.gain_jerk_shift))
         old = self.active[c]
         if ch.outstanding:
             self.shadow[c] = cfg
@@ -116,7 +116,7 @@ class Scenario:
 
     # Correlator result for the channel's outstanding window
     def result(self, c, status=tm.CORR_OK, cn0=CN0_GOOD, toa_noise=6, freq_noise=3, wait=300,
-               toa_shift=0):
+               toa_shift=0, resid=None):
         window = self.window[c]
         update = self.update[c]
         decim = window["decim"]
@@ -144,6 +144,8 @@ class Scenario:
             res["resid"] = self.rng.randint(-500, 500)
             res["angle"] = self.rng.getrandbits(16)
             res["cn0"] = cn0
+        if resid is not None:
+            res["resid"] = tm.wrap(resid, 32)
         self.stim.append("result {} {:x} {:x} {:x} {:x} {:x} {:x} {:x} {:x} {:x} {:x} {:x} "
                          "{:x}".format(tm.encode("open", window), close_time, start, sample_time,
                                        res["nco_phase"], res["nco_cycles"],
@@ -200,13 +202,45 @@ def freq_word(hz):
     return int(round(hz * 2**32 / tm.FS))
 
 
+def jerk_eighth(gain_rate, shift):
+    """Jerk gain and shift nearest to 1/8 of the rate correction."""
+    jerk_shift = 31
+    while jerk_shift > 0 and round(gain_rate * 2.0**(shift + jerk_shift - 15)) > 255:
+        jerk_shift -= 1
+    return min(255, round(gain_rate * 2.0**(shift + jerk_shift - 15))), jerk_shift
+
+
+def loop_gains(period, pole):
+    """Register gains that put the three poles of the predictor at one value."""
+    freq = 1 - pole**3
+    rate = 1.5 * (1 - pole)**2 * (1 + pole)
+    jerk = (1 - pole)**3
+    for shift in range(8):
+        gain_rate = round(rate * 2**(34 - shift) / period)
+        if gain_rate <= 65_535:
+            break
+    jerk_shift = 31
+    while jerk_shift > 0 and round(jerk * 2**(22 + jerk_shift) / period) > 255:
+        jerk_shift -= 1
+    return dict(gain_freq=min(round(65_536 * freq), 65_535), gain_rate=gain_rate,
+                gain_rate_shift=shift, gain_jerk=round(jerk * 2**(22 + jerk_shift) / period),
+                gain_jerk_shift=jerk_shift)
+
+
+# Settling of a frequency step to 1/16 and of a rate step to 1/4, by pole
+SETTLE = {0.0: (3, 3), 0.5: (8, 7), 0.75: (10, 18), 0.9: (25, 62)}
+
+
 def tracking_cfg(period, start, doppler_hz, rate_hz_s, warm=1, **kwargs):
     cfg = tm.Config(enable=1, warm=warm, preamble=0x9a3c_55f0_0ff0_c3a5, preamble_len=48,
                     decim=64, offsets=16, period=period, start=start,
                     centre_freq=freq_word(doppler_hz), centre_rate=rate_word(rate_hz_s),
                     lock_threshold=35 * 256, miss_limit=3, gain_time=32768, gain_freq=32768,
                     gain_rate=int(0.1 * 4 * 2**32 / period), owner=1)
-    return cfg.copy(**kwargs)
+    cfg = cfg.copy(**kwargs)
+    if "gain_jerk" not in kwargs:
+        cfg.gain_jerk, cfg.gain_jerk_shift = jerk_eighth(cfg.gain_rate, cfg.gain_rate_shift)
+    return cfg
 
 
 def start_scenario(name, seed, carrier_phase):
@@ -481,6 +515,19 @@ class StepTruth(Truth):
         return self.doppler_hz + (self.step_hz if t >= self.step_time else 0.0)
 
 
+class RateStepTruth(Truth):
+    """A Doppler rate that starts at the burst of one window."""
+
+    def __init__(self, t0, period, doppler_hz, step_window, rate_hz_s):
+        super().__init__(t0, period, doppler_hz, 0.0)
+        self.step_rate = rate_hz_s
+        self.step_time = float("inf")
+        self.step_time = self.burst_near(t0 + step_window * period)
+
+    def doppler_at(self, t):
+        return self.doppler_hz + self.step_rate * max(0.0, t - self.step_time) / tm.FS
+
+
 def lead(cfg):
     """Samples from the enable to the earliest first window that can settle."""
     return (20 + (cfg.offsets >> 1)) * cfg.decim + tm.LEAD
@@ -566,11 +613,106 @@ def test_rate_shift(seed, carrier_phase):
     assert all(abs(r) < size // 16 for r in after[3:]), after
     print("tracking model: rate_shift residuals after the step {}".format(after[:8]))
 
-    # Saturated gains at the largest shift wrap the rate and jerk
+    # The largest gains at the largest shift reach the limits of the rate and jerk
     sc.write_cfg(6, tracking_cfg(period, 50_000, doppler, 0.0, owner=1, gain_freq=65_535,
                                  gain_rate=0xffff, gain_rate_shift=7))
     for _ in range(3):
         sc.result(6, wait=200)
+    return sc
+
+
+def step_channels(sc, period, pole, freq_channel, rate_channel, step_window, step_hz, rate_hz_s):
+    """A frequency step on one channel and a rate step on another, with pole-placed gains."""
+    gains = loop_gains(period, pole)
+    settle_freq, settle_rate = SETTLE[pole]
+    doppler = 9_000.0
+    sc.truth[freq_channel] = StepTruth(50_000, period, doppler,
+                                       50_000 + (step_window - 0.5) * period, step_hz)
+    sc.truth[rate_channel] = RateStepTruth(52_000, period, -doppler, step_window, rate_hz_s)
+    sc.write_cfg(freq_channel, tracking_cfg(period, 50_000, doppler, 0.0, owner=1, **gains),
+                 wait=0)
+    sc.write_cfg(rate_channel, tracking_cfg(period, 52_000, -doppler, 0.0, owner=2, **gains))
+    freq_resid = []
+    rate_resid = []
+    for _ in range(step_window + max(settle_freq, settle_rate) + 12):
+        freq_resid.append(tm.wrap(sc.result(freq_channel, wait=0)["resid"], 32))
+        rate_resid.append(tm.wrap(sc.result(rate_channel, wait=200)["resid"], 32))
+    for c in (freq_channel, rate_channel):
+        assert all(r["flags"] & tm.FLAG_MEASURED for r in channel_records(sc, c))
+
+    # The window after the step sees it in full, and the residuals settle as specified
+    size = freq_word(step_hz)
+    after = freq_resid[step_window:]
+    assert abs(after[0] - size) < size // 16, after
+    assert all(abs(r) < size // 16 for r in after[settle_freq:]), after
+    drift = rate_hz_s * period / tm.FS * 2**32 / tm.FS
+    ramp = rate_resid[step_window:]
+    assert all(abs(r) < drift / 4 for r in ramp[settle_rate:]), (drift, ramp)
+    print("tracking model: pole {} at period {}: frequency step residuals {}, rate step "
+          "residuals {} (drift {:.0f} words a period)".format(
+              pole, period, after[:settle_freq + 1], ramp[:settle_rate + 1], drift))
+
+
+def test_step_short(seed, carrier_phase):
+    """Frequency and rate steps at the shortest period with the gains of pole 0.5."""
+    sc = start_scenario("step_short", seed, carrier_phase)
+    step_channels(sc, 32_768, 0.5, 6, 7, 12, 60.0, 400.0)
+    return sc
+
+
+def test_step_long(seed, carrier_phase):
+    """Frequency and rate steps at the longest period with the gains of pole 0."""
+    sc = start_scenario("step_long", seed, carrier_phase)
+    step_channels(sc, 2**31 - 1, 0.0, 3, 4, 4, 60.0, 0.2)
+    return sc
+
+
+def test_saturate(seed, carrier_phase):
+    """Residuals of a large step drive every predictor word to its limits and back."""
+    sc = start_scenario("saturate", seed, carrier_phase)
+    tm.LIMITED.clear()
+    period = 2**32 - 1
+    wild = dict(gain_freq=65_535, gain_rate=65_535, gain_rate_shift=7, gain_jerk=255,
+                gain_jerk_shift=0)
+    sc.write_cfg(9, tracking_cfg(period, 40_000, 13_000.0, 0.0, owner=3, **wild))
+    step = freq_word(10_000.0)
+    for resid in [step] * 4 + [-step] * 6 + [step] * 2:
+        sc.result(9, resid=resid)
+
+    # At the shortest period the propagated rate reaches both limits too
+    sc.write_cfg(10, tracking_cfg(32_768, 41_000, -13_000.0, 0.0, owner=0, **wild))
+    for resid in [step] * 3 + [-step] * 5:
+        sc.result(10, resid=resid)
+    words = ["cr", "cj", "W", "J", "F", "F'", "W'"]
+    missing = [w + side for w in words for side in "+-" if not tm.LIMITED.get(w + side)]
+    assert not missing, (missing, tm.LIMITED)
+    print("tracking model: saturate limited {}".format(sorted(tm.LIMITED.items())))
+    return sc
+
+
+def test_noise(seed, carrier_phase):
+    """A channel at low C/N0 whose measurements include false peaks with large residuals."""
+    sc = start_scenario("noise", seed, carrier_phase)
+    tm.LIMITED.clear()
+    rng = random.Random(seed * 31 + 5)
+    period = 32_768
+    sc.truth[11] = Truth(45_000, period, 25_000.0, -120.0)
+    sc.write_cfg(11, tracking_cfg(period, 45_000, 25_000.0, -120.0, owner=1,
+                                  lock_threshold=12 * 256, miss_limit=0,
+                                  **loop_gains(period, 0.9)))
+    for _ in range(300):
+        pick = rng.random()
+        if pick < 0.01:
+            resid = rng.choice([-(1 << 31), (1 << 31) - 1])
+        elif pick < 0.06:
+            resid = rng.randint(-(1 << 21), 1 << 21)
+        else:
+            resid = None
+        sc.result(11, cn0=14 * 256, toa_noise=16 * 64, freq_noise=1 << 14, resid=resid,
+                  wait=120)
+    assert all(r["flags"] & tm.FLAG_MEASURED for r in channel_records(sc, 11))
+    assert tm.LIMITED.get("cr+") and tm.LIMITED.get("cr-"), tm.LIMITED
+    print("tracking model: noise limited {}".format(sorted(tm.LIMITED.items())))
     return sc
 
 
@@ -651,6 +793,10 @@ TESTS = {
     "random": test_random,
     "first_window": test_first_window,
     "rate_shift": test_rate_shift,
+    "step_short": test_step_short,
+    "step_long": test_step_long,
+    "saturate": test_saturate,
+    "noise": test_noise,
 }
 
 

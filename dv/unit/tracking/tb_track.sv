@@ -250,10 +250,11 @@ module tb_track;
     logic [63:0] preamble;
     int unsigned enable, warm, preamble_len, decim, offsets, period, centre_freq, centre_rate;
     int unsigned lock_threshold, miss_limit, gain_time, gain_freq, gain_rate, owner, rate_shift;
+    int unsigned gain_jerk, jerk_shift;
     logic [47:0] start;
     void'($sscanf(
         line,
-        "cfg %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+        "cfg %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
         c,
         enable,
         warm,
@@ -271,7 +272,9 @@ module tb_track;
         gain_freq,
         gain_rate,
         owner,
-        rate_shift
+        rate_shift,
+        gain_jerk,
+        jerk_shift
     ));
     cfg = '0;
     cfg.enable = enable[0];
@@ -290,6 +293,8 @@ module tb_track;
     cfg.gain_freq = 16'(gain_freq);
     cfg.gain_rate = 16'(gain_rate);
     cfg.gain_rate_shift = 3'(rate_shift);
+    cfg.gain_jerk = 8'(gain_jerk);
+    cfg.gain_jerk_shift = 5'(jerk_shift);
 
     // Write after the epoch of a result taken just before, as the model orders them,
     // or in the first cycle after a reset

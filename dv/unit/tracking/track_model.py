@@ -14,6 +14,9 @@ CORR_OK, CORR_EDGE, CORR_EMPTY, CORR_ABORTED, CORR_UNSETTLED = range(5)
 WIN_TRACK, WIN_EMPTY = 0, 1
 FLAG_MEASURED, FLAG_EDGE, FLAG_PHASE_VALID, FLAG_HANDOFF, FLAG_RETUNED = 1, 2, 4, 8, 16
 
+# Count of limited predictor words by name and side, for the tests' own checks
+LIMITED = {}
+
 
 def wrap(value, bits):
     value &= (1 << bits) - 1
@@ -26,6 +29,15 @@ def mask(value, bits):
 
 def sat32(value):
     return max(-(1 << 31), min((1 << 31) - 1, value))
+
+
+def limit(value, bits, name):
+    """satN of a predictor word, counted when it takes effect."""
+    top = (1 << (bits - 1)) - 1
+    if value > top or value < -top - 1:
+        side = name + ("+" if value > 0 else "-")
+        LIMITED[side] = LIMITED.get(side, 0) + 1
+    return max(-top - 1, min(top, value))
 
 
 def time_reached(a, b):
@@ -47,7 +59,8 @@ class Config:
 
     FIELDS = ("enable", "warm", "preamble", "preamble_len", "decim", "offsets", "period",
               "start", "centre_freq", "centre_rate", "lock_threshold", "miss_limit",
-              "gain_time", "gain_freq", "gain_rate", "gain_rate_shift", "owner")
+              "gain_time", "gain_freq", "gain_rate", "gain_rate_shift", "gain_jerk",
+              "gain_jerk_shift", "owner")
 
     def __init__(self, **kwargs):
         self.enable = 0
@@ -66,6 +79,8 @@ class Config:
         self.gain_freq = 0
         self.gain_rate = 0
         self.gain_rate_shift = 0
+        self.gain_jerk = 0
+        self.gain_jerk_shift = 0
         self.owner = 0
         for key, value in kwargs.items():
             assert key in self.FIELDS, key
@@ -107,8 +122,8 @@ def propagate(toa, freq, rate, jerk, step, period, k):
     phi = ((freq * step) >> 32) + ((cubic * square) >> 49)
     delay = (phi * k) >> 42
     toa_next = mask(toa + 64 * step - delay, 54)
-    freq_next = wrap(freq + (((2 * rate + jerk) * step) >> 17), 48)
-    rate_next = wrap(rate + jerk, 32) if step else rate
+    freq_next = limit(freq + (((2 * rate + jerk) * step) >> 17), 48, "F'")
+    rate_next = limit(rate + jerk, 32, "W'") if step else rate
     return toa_next, freq_next, rate_next, jerk
 
 
@@ -291,11 +306,15 @@ class Bank:
         if measured:
             et = sat32(wrap(res["toa"] - ch.toa, 54))
             ef = res["resid"]
-            ch.toa = mask(ch.toa + ((et * cfg.gain_time) >> 16), 54)
-            ch.freq = wrap(ch.freq + ef * cfg.gain_freq, 48)
-            rate_corr = ef * cfg.gain_rate << cfg.gain_rate_shift
-            ch.rate = wrap(ch.rate + (rate_corr >> 2), 32)
-            ch.jerk = wrap(ch.jerk + (rate_corr >> 5), 32)
+            ct = (et * cfg.gain_time) >> 16
+            cf = ef * cfg.gain_freq
+            cr = limit((ef * cfg.gain_rate << cfg.gain_rate_shift) >> 2, 32, "cr")
+            cj = limit((ef * cfg.gain_jerk << 10) >> cfg.gain_jerk_shift, 32, "cj")
+            assert -(1 << 31) <= ct < (1 << 31) and -(1 << 47) <= cf < (1 << 47)
+            ch.toa = mask(ch.toa + ct, 54)
+            ch.freq = limit(ch.freq + cf, 48, "F")
+            ch.rate = limit(ch.rate + cr, 32, "W")
+            ch.jerk = limit(ch.jerk + cj, 32, "J")
 
         record["lock_state"] = lock_new
         record["misses"] = misses_new
