@@ -180,15 +180,14 @@ module ctr_track
   end
 
   // Pick one input a cycle
-  channel_t     result_channel;
-  channel_t     handoff_channel;
-  logic         take_result;
-  logic         take_handoff;
-  logic         take_stop;
-  logic         take_start;
-  logic         take_new;
-  channel_t     take_channel;
-  track_token_t select_token;
+  channel_t result_channel;
+  channel_t handoff_channel;
+  logic     take_result;
+  logic     take_handoff;
+  logic     take_stop;
+  logic     take_start;
+  logic     take_new;
+  channel_t take_channel;
 
   assign result_channel = result_i.close.window.channel;
   assign handoff_channel = handoff_i.channel;
@@ -214,45 +213,6 @@ module ctr_track
     end
   end
 
-  always_comb begin
-    select_token = '0;
-    if (recirculate) begin
-      select_token = out_token;
-      select_token.first = 1'b0;
-      select_token.pass = out_token.pass + 8'd1;
-      select_token.prop_toa = out_token.toa_next;
-      select_token.prop_freq = out_token.freq_next;
-      select_token.prop_rate = out_token.rate_next;
-    end else begin
-      select_token.first = 1'b1;
-      select_token.channel = take_channel;
-      select_token.now = now_i;
-      if (take_result) begin
-        select_token.op = OP_RESULT;
-        select_token.status = result_i.status;
-        select_token.cn0 = result_i.cn0;
-        select_token.toa_meas = result_i.toa;
-        select_token.resid = result_i.resid_freq;
-        select_token.angle = result_i.angle;
-        select_token.nco = result_i.close.nco;
-        select_token.close_time = result_i.close.close_time;
-        select_token.window_seq = result_i.close.window.seq;
-        select_token.client = result_i.close.window.client;
-      end else if (take_handoff) begin
-        select_token.op = OP_HANDOFF;
-        select_token.toa_meas = handoff_i.toa;
-        select_token.handoff_time = handoff_i.handoff_time;
-        select_token.handoff_freq = handoff_i.freq;
-        select_token.handoff_rate = handoff_i.rate;
-        select_token.handoff_generation = handoff_i.generation;
-      end else if (take_stop) begin
-        select_token.op = OP_STOP;
-      end else begin
-        select_token.op = OP_START;
-      end
-    end
-  end
-
   // Register the chosen input before the channel state is read
   // The flags of a channel cannot change between the two cycles, because only
   // the exit of the channel's own token writes them and none is in flight.
@@ -269,9 +229,44 @@ module ctr_track
     end
   end
 
+  // Load the token only when an input is taken, so that the wide input
+  // multiplexer is not evaluated while the bank is idle
   always_ff @(posedge clk_i) begin
-    if (recirculate || take_new) begin
-      skid_q <= select_token;
+    if (recirculate) begin
+      skid_q           <= out_token;
+      skid_q.first     <= 1'b0;
+      skid_q.pass      <= out_token.pass + 8'd1;
+      skid_q.prop_toa  <= out_token.toa_next;
+      skid_q.prop_freq <= out_token.freq_next;
+      skid_q.prop_rate <= out_token.rate_next;
+    end else if (take_new) begin
+      skid_q         <= '0;
+      skid_q.first   <= 1'b1;
+      skid_q.channel <= take_channel;
+      skid_q.now     <= now_i;
+      if (take_result) begin
+        skid_q.op         <= OP_RESULT;
+        skid_q.status     <= result_i.status;
+        skid_q.cn0        <= result_i.cn0;
+        skid_q.toa_meas   <= result_i.toa;
+        skid_q.resid      <= result_i.resid_freq;
+        skid_q.angle      <= result_i.angle;
+        skid_q.nco        <= result_i.close.nco;
+        skid_q.close_time <= result_i.close.close_time;
+        skid_q.window_seq <= result_i.close.window.seq;
+        skid_q.client     <= result_i.close.window.client;
+      end else if (take_handoff) begin
+        skid_q.op                 <= OP_HANDOFF;
+        skid_q.toa_meas           <= handoff_i.toa;
+        skid_q.handoff_time       <= handoff_i.handoff_time;
+        skid_q.handoff_freq       <= handoff_i.freq;
+        skid_q.handoff_rate       <= handoff_i.rate;
+        skid_q.handoff_generation <= handoff_i.generation;
+      end else if (take_stop) begin
+        skid_q.op <= OP_STOP;
+      end else begin
+        skid_q.op <= OP_START;
+      end
     end
   end
 
