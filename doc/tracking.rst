@@ -760,11 +760,11 @@ fixed:
    * - ``cfg_epoch_valid_o``
      - 1
    * - Record and loss-of-lock pulse
-     - 24
+     - 26
    * - Record of the *p*-th window after the input that cannot settle
-     - 24 + 67 *p*
+     - 26 + 73 *p*
    * - Window (queued), NCO update, acquisition window, ack, abort
-     - 68, plus 67 for each further propagation
+     - 74, plus 73 for each further propagation
 
 The records of one channel leave in window order, with contiguous
 sequence numbers from 0 at the enable. Records of different channels can
