@@ -1,9 +1,10 @@
 // Pipelined signed multiplier
 
 module ctr_mult #(
-    parameter int unsigned A_W = 16,
-    parameter int unsigned B_W = 16,
-    parameter int unsigned LATENCY = 2
+    parameter int unsigned A_W           = 16,
+    parameter int unsigned B_W           = 16,
+    parameter int unsigned LATENCY       = 2,
+    parameter bit          SPLIT_PRODUCT = 1'b0
 ) (
     input  logic                      clk_i,
     input  logic signed [    A_W-1:0] a_i,
@@ -28,7 +29,7 @@ module ctr_mult #(
   // adds, which miss 450 MHz, so a caller should pass at least FINE_LATENCY.
   localparam int unsigned FINE_PARTS = digits(X_W, X_DIGIT_W) * digits(Y_W, 8);
   localparam int unsigned FINE_SEGMENTS = (P_W + WORD_W - 1) / WORD_W;
-  localparam int unsigned FINE_LATENCY = $clog2(FINE_PARTS) + FINE_SEGMENTS;
+  localparam int unsigned FINE_LATENCY = int'(SPLIT_PRODUCT) + $clog2(FINE_PARTS) + FINE_SEGMENTS;
   localparam bit FINE = LATENCY >= FINE_LATENCY;
 
   localparam int unsigned Y_DIGIT_W = FINE ? 8 : 16;
@@ -47,7 +48,7 @@ module ctr_mult #(
   localparam int unsigned LOW_W = ROW_W / 2;
   localparam int unsigned PART_W = (P_W < ROW_W) ? P_W : ROW_W;
   localparam int unsigned TOP_W = P_W - SEGMENT_W * (SEGMENTS - 1);
-  localparam int unsigned MIN_LATENCY = 1 + LEVELS + SEGMENTS - 1;
+  localparam int unsigned MIN_LATENCY = 1 + int'(SPLIT_PRODUCT) + LEVELS + SEGMENTS - 1;
   localparam int unsigned INPUT_STAGES = (LATENCY > MIN_LATENCY) ? LATENCY - MIN_LATENCY : 0;
 
   // A tree node keeps 32-bit segments, each with two carry bits for the one above
@@ -247,7 +248,22 @@ module ctr_mult #(
         end
       end
 
-      assign part    = add_rows(csa[CSA_LEVELS][0], csa[CSA_LEVELS][1]);
+      // Register the two carry-save rows before their add when asked, which
+      // costs a stage of latency and keeps the compression and the add apart
+      row_t sum_row;
+      row_t carry_row;
+
+      if (SPLIT_PRODUCT) begin : g_split
+        always_ff @(posedge clk_i) begin
+          sum_row   <= csa[CSA_LEVELS][0];
+          carry_row <= csa[CSA_LEVELS][1];
+        end
+      end else begin : g_direct
+        assign sum_row   = csa[CSA_LEVELS][0];
+        assign carry_row = csa[CSA_LEVELS][1];
+      end
+
+      assign part    = add_rows(sum_row, carry_row);
       assign shifted = P_W'($signed(part[PART_W-1:0])) << (X_DIGIT_W * i + Y_DIGIT_W * j);
       assign padded  = (SEGMENTS * SEGMENT_W)'(shifted);
 
