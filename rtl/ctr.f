@@ -31,6 +31,7 @@ rtl/ctr_corr_segments.sv
 rtl/ctr_corr_peak.sv
 rtl/ctr_corr_post.sv
 rtl/ctr_correlator.sv
+rtl/ctr_track_sum.sv
 rtl/ctr_track_add.sv
 rtl/ctr_track_div.sv
 rtl/ctr_track_prop.sv

@@ -22,26 +22,38 @@ module ctr_track_add #(
   logic [HIGH_W-1:0] b_high_q;
   logic [WIDTH-1:0]  sum_q;
 
-  // Add the low words, the upper half chosen by the carry of the lower half
-  localparam int unsigned HALF_W = LOW_W / 2;
+  // Add the low words with their carry out
+  logic [LOW_W:0] low;
 
-  logic [HALF_W:0] quarter;
-  logic [HALF_W:0] half_zero;
-  logic [HALF_W:0] half_one;
-
-  assign quarter   = {1'b0, a_i[HALF_W-1:0]} + {1'b0, b_i[HALF_W-1:0]} + {{HALF_W{1'b0}}, carry_i};
-  assign half_zero = {1'b0, a_i[LOW_W-1:HALF_W]} + {1'b0, b_i[LOW_W-1:HALF_W]};
-  assign half_one  = {1'b0, a_i[LOW_W-1:HALF_W]} + {1'b0, b_i[LOW_W-1:HALF_W]} + 1'b1;
+  ctr_track_sum #(
+      .WIDTH(LOW_W + 1)
+  ) u_low (
+      .a_i    ({1'b0, a_i[LOW_W-1:0]}),
+      .b_i    ({1'b0, b_i[LOW_W-1:0]}),
+      .carry_i(carry_i),
+      .sum_o  (low)
+  );
 
   always_ff @(posedge clk_i) begin
-    low_q    <= {quarter[HALF_W] ? half_one : half_zero, quarter[HALF_W-1:0]};
+    low_q    <= low;
     a_high_q <= a_i[WIDTH-1:LOW_W];
     b_high_q <= b_i[WIDTH-1:LOW_W];
   end
 
   // Add the high words with the carry
+  logic [HIGH_W-1:0] high;
+
+  ctr_track_sum #(
+      .WIDTH(HIGH_W)
+  ) u_high (
+      .a_i    (a_high_q),
+      .b_i    (b_high_q),
+      .carry_i(low_q[LOW_W]),
+      .sum_o  (high)
+  );
+
   always_ff @(posedge clk_i) begin
-    sum_q <= {a_high_q + b_high_q + {{(HIGH_W - 1) {1'b0}}, low_q[LOW_W]}, low_q[LOW_W-1:0]};
+    sum_q <= {high, low_q[LOW_W-1:0]};
   end
 
   assign sum_o = sum_q;

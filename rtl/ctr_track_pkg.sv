@@ -34,7 +34,8 @@ package ctr_track_pkg;
     return (width <= digit_w + 1) ? 1 : (width + digit_w - 2) / digit_w;
   endfunction
 
-  // Shortest ctr_mult latency with 16x8 digit products and 32-bit carry segments
+  // Shortest ctr_mult latency with 16x8 digit products registered in carry-save
+  // form and 32-bit carry segments
   function automatic int unsigned mult_latency(int unsigned a_w, int unsigned b_w);
     int unsigned wide;
     int unsigned narrow;
@@ -42,33 +43,11 @@ package ctr_track_pkg;
     wide   = (a_w > b_w) ? a_w : b_w;
     narrow = (a_w > b_w) ? b_w : a_w;
     parts  = mult_digits(wide, 16) * mult_digits(narrow, 8);
-    return $clog2(parts) + (a_w + b_w + 31) / 32;
+    return 1 + $clog2(parts) + (a_w + b_w + 31) / 32;
   endfunction
 
   // Latency of ctr_track_add
   localparam int unsigned ADD_LATENCY = 2;
-
-  // One-stage adds, the upper half chosen by the carry of the lower half
-  // A plain add operator here becomes a ripple chain that takes the whole cycle.
-  function automatic logic [32:0] add33(logic [32:0] a, logic [32:0] b);
-    logic [16:0] low;
-    logic [16:0] high_zero;
-    logic [16:0] high_one;
-    low = {1'b0, a[15:0]} + {1'b0, b[15:0]};
-    high_zero = a[32:16] + b[32:16];
-    high_one = a[32:16] + b[32:16] + 17'd1;
-    return {low[16] ? high_one : high_zero, low[15:0]};
-  endfunction
-
-  function automatic logic [33:0] add34(logic [33:0] a, logic [33:0] b);
-    logic [17:0] low;
-    logic [16:0] high_zero;
-    logic [16:0] high_one;
-    low = {1'b0, a[16:0]} + {1'b0, b[16:0]};
-    high_zero = a[33:17] + b[33:17];
-    high_one = a[33:17] + b[33:17] + 17'd1;
-    return {low[17] ? high_one : high_zero, low[16:0]};
-  endfunction
 
   // What a datapath token does
   typedef enum logic [1:0] {

@@ -123,9 +123,10 @@ module ctr_track_prop
   assign step_twice = $signed({1'b0, tok_q[ST_TWICE].step});
 
   ctr_mult #(
-      .A_W    (32),
-      .B_W    (17),
-      .LATENCY(L_THIRD)
+      .A_W          (32),
+      .B_W          (17),
+      .LATENCY      (L_THIRD),
+      .SPLIT_PRODUCT(1'b1)
   ) u_mult_third (
       .clk_i(clk_i),
       .a_i  (tok_q[ST_SEL].prop_jerk),
@@ -134,9 +135,10 @@ module ctr_track_prop
   );
 
   ctr_mult #(
-      .A_W    (FREQ_W),
-      .B_W    (STEP_W),
-      .LATENCY(L_FS)
+      .A_W          (FREQ_W),
+      .B_W          (STEP_W),
+      .LATENCY      (L_FS),
+      .SPLIT_PRODUCT(1'b1)
   ) u_mult_linear (
       .clk_i(clk_i),
       .a_i  (tok_q[ST_SEL].prop_freq),
@@ -145,9 +147,10 @@ module ctr_track_prop
   );
 
   ctr_mult #(
-      .A_W    (8),
-      .B_W    (10),
-      .LATENCY(L_SPAN)
+      .A_W          (8),
+      .B_W          (10),
+      .LATENCY      (L_SPAN),
+      .SPLIT_PRODUCT(1'b1)
   ) u_mult_span (
       .clk_i(clk_i),
       .a_i  ($signed({2'b00, cfg_span.corr.offsets[6:1]})),
@@ -156,9 +159,10 @@ module ctr_track_prop
   );
 
   ctr_mult #(
-      .A_W    (34),
-      .B_W    (STEP_W),
-      .LATENCY(L_ADV)
+      .A_W          (34),
+      .B_W          (STEP_W),
+      .LATENCY      (L_ADV),
+      .SPLIT_PRODUCT(1'b1)
   ) u_mult_advance (
       .clk_i(clk_i),
       .a_i  (tok_q[ST_TWICE].rate_twice),
@@ -178,9 +182,10 @@ module ctr_track_prop
   );
 
   ctr_mult #(
-      .A_W    (34),
-      .B_W    (STEP_SQUARE_W),
-      .LATENCY(L_CUBE)
+      .A_W          (34),
+      .B_W          (STEP_SQUARE_W),
+      .LATENCY      (L_CUBE),
+      .SPLIT_PRODUCT(1'b1)
   ) u_mult_cube (
       .clk_i(clk_i),
       .a_i  (cubic),
@@ -189,9 +194,10 @@ module ctr_track_prop
   );
 
   ctr_mult #(
-      .A_W    (52),
-      .B_W    (32),
-      .LATENCY(L_DELAY)
+      .A_W          (52),
+      .B_W          (32),
+      .LATENCY      (L_DELAY),
+      .SPLIT_PRODUCT(1'b1)
   ) u_mult_delay (
       .clk_i(clk_i),
       .a_i  (tok_q[ST_PHI].phi),
@@ -200,9 +206,10 @@ module ctr_track_prop
   );
 
   ctr_mult #(
-      .A_W    (32),
-      .B_W    (32),
-      .LATENCY(L_SLOPE)
+      .A_W          (32),
+      .B_W          (32),
+      .LATENCY      (L_SLOPE),
+      .SPLIT_PRODUCT(1'b1)
   ) u_mult_epoch_slope (
       .clk_i(clk_i),
       .a_i  (tok_q[ST_START].rate_next),
@@ -211,14 +218,37 @@ module ctr_track_prop
   );
 
   ctr_mult #(
-      .A_W    (32),
-      .B_W    (32),
-      .LATENCY(L_SLOPE)
+      .A_W          (32),
+      .B_W          (32),
+      .LATENCY      (L_SLOPE),
+      .SPLIT_PRODUCT(1'b1)
   ) u_mult_start_slope (
       .clk_i(clk_i),
       .a_i  (tok_q[ST_START].rate_next),
       .b_i  (tok_q[ST_START].start_dt),
       .p_o  (start_slope_product)
+  );
+
+  // Rate terms: twice the rate plus the jerk, and the next rate
+  logic [33:0] twice_rate;
+  logic [32:0] next_rate;
+
+  ctr_track_sum #(
+      .WIDTH(34)
+  ) u_sum_twice (
+      .a_i    (34'(tok_q[ST_TWICE-1].prop_rate) <<< 1),
+      .b_i    (34'(tok_q[ST_TWICE-1].prop_jerk)),
+      .carry_i(1'b0),
+      .sum_o  (twice_rate)
+  );
+
+  ctr_track_sum #(
+      .WIDTH(33)
+  ) u_sum_rate (
+      .a_i    (33'(tok_q[ST_TWICE-1].prop_rate)),
+      .b_i    (33'(tok_q[ST_TWICE-1].prop_jerk)),
+      .carry_i(1'b0),
+      .sum_o  (next_rate)
   );
 
   // Propagation adders
@@ -444,8 +474,8 @@ module ctr_track_prop
     begin
       track_token_t t;
       t = tok_q[ST_TWICE-1];
-      tok_d[ST_TWICE].rate_twice = add34(34'(t.prop_rate) <<< 1, 34'(t.prop_jerk));
-      tok_d[ST_TWICE].rate_added = add33(33'(t.prop_rate), 33'(t.prop_jerk));
+      tok_d[ST_TWICE].rate_twice = $signed(twice_rate);
+      tok_d[ST_TWICE].rate_added = $signed(next_rate);
       tok_d[ST_TWICE].step_square = (t.step == '0) ? '0 : STEP_SQUARE_W'(t.period_square);
       tok_d[ST_TWICE].handoff_next = t.open_seq + 32'd1;
     end

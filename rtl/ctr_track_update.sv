@@ -153,6 +153,49 @@ module ctr_track_update
       .sum_o  (epoch)
   );
 
+  // One-stage sums: the measured frequency, the corrected rate and jerk, and the
+  // record's rate rounded by the product's bit 31
+  logic [32:0] measured_freq;
+  logic [32:0] corrected_rate;
+  logic [32:0] corrected_jerk;
+  logic [31:0] rounded_rate;
+
+  ctr_track_sum #(
+      .WIDTH(33)
+  ) u_sum_freq (
+      .a_i    (33'(tok_q[ST_FSUM-1].nco.freq)),
+      .b_i    (33'(tok_q[ST_FSUM-1].resid)),
+      .carry_i(1'b0),
+      .sum_o  (measured_freq)
+  );
+
+  ctr_track_sum #(
+      .WIDTH(33)
+  ) u_sum_rate (
+      .a_i    (33'(tok_q[ST_RJSUM-1].state.rate)),
+      .b_i    (33'(tok_q[ST_RJSUM-1].rate_limited)),
+      .carry_i(1'b0),
+      .sum_o  (corrected_rate)
+  );
+
+  ctr_track_sum #(
+      .WIDTH(33)
+  ) u_sum_jerk (
+      .a_i    (33'(tok_q[ST_RJSUM-1].state.jerk)),
+      .b_i    (33'(tok_q[ST_RJSUM-1].jerk_limited)),
+      .carry_i(1'b0),
+      .sum_o  (corrected_jerk)
+  );
+
+  ctr_track_sum #(
+      .WIDTH(32)
+  ) u_sum_doppler_rate (
+      .a_i    (tok_q[ST_RATE-1].rate_product[63:32]),
+      .b_i    ('0),
+      .carry_i(tok_q[ST_RATE-1].rate_product[31]),
+      .sum_o  (rounded_rate)
+  );
+
   // Pick the Doppler operand
   logic signed [32:0] doppler_x;
 
@@ -180,9 +223,10 @@ module ctr_track_update
   logic signed [SQUARE_W-1:0] square_product;
 
   ctr_mult #(
-      .A_W    (32),
-      .B_W    (17),
-      .LATENCY(L_GAIN)
+      .A_W          (32),
+      .B_W          (17),
+      .LATENCY      (L_GAIN),
+      .SPLIT_PRODUCT(1'b1)
   ) u_mult_time (
       .clk_i(clk_i),
       .a_i  (tok_q[LAUNCH_A].time_error),
@@ -191,9 +235,10 @@ module ctr_track_update
   );
 
   ctr_mult #(
-      .A_W    (32),
-      .B_W    (17),
-      .LATENCY(L_GAIN)
+      .A_W          (32),
+      .B_W          (17),
+      .LATENCY      (L_GAIN),
+      .SPLIT_PRODUCT(1'b1)
   ) u_mult_freq (
       .clk_i(clk_i),
       .a_i  (tok_q[LAUNCH_A].resid),
@@ -202,9 +247,10 @@ module ctr_track_update
   );
 
   ctr_mult #(
-      .A_W    (32),
-      .B_W    (17),
-      .LATENCY(L_GAIN)
+      .A_W          (32),
+      .B_W          (17),
+      .LATENCY      (L_GAIN),
+      .SPLIT_PRODUCT(1'b1)
   ) u_mult_rate (
       .clk_i(clk_i),
       .a_i  (tok_q[LAUNCH_A].resid),
@@ -213,9 +259,10 @@ module ctr_track_update
   );
 
   ctr_mult #(
-      .A_W    (32),
-      .B_W    (9),
-      .LATENCY(L_GAIN)
+      .A_W          (32),
+      .B_W          (9),
+      .LATENCY      (L_GAIN),
+      .SPLIT_PRODUCT(1'b1)
   ) u_mult_jerk (
       .clk_i(clk_i),
       .a_i  (tok_q[LAUNCH_A].resid),
@@ -224,9 +271,10 @@ module ctr_track_update
   );
 
   ctr_mult #(
-      .A_W    (33),
-      .B_W    (28),
-      .LATENCY(L_DOP)
+      .A_W          (33),
+      .B_W          (28),
+      .LATENCY      (L_DOP),
+      .SPLIT_PRODUCT(1'b1)
   ) u_mult_doppler (
       .clk_i(clk_i),
       .a_i  (doppler_x),
@@ -235,9 +283,10 @@ module ctr_track_update
   );
 
   ctr_mult #(
-      .A_W    (STEP_W),
-      .B_W    (STEP_W),
-      .LATENCY(L_SQUARE)
+      .A_W          (STEP_W),
+      .B_W          (STEP_W),
+      .LATENCY      (L_SQUARE),
+      .SPLIT_PRODUCT(1'b1)
   ) u_mult_square (
       .clk_i(clk_i),
       .a_i  ($signed({1'b0, cfg_launch.period})),
@@ -273,9 +322,10 @@ module ctr_track_update
   logic [63:0] doppler_round;
 
   ctr_mult #(
-      .A_W    (32),
-      .B_W    (29),
-      .LATENCY(L_RATE)
+      .A_W          (32),
+      .B_W          (29),
+      .LATENCY      (L_RATE),
+      .SPLIT_PRODUCT(1'b1)
   ) u_mult_rate_record (
       .clk_i(clk_i),
       .a_i  (tok_q[ST_RATEC].record_rate),
@@ -304,9 +354,10 @@ module ctr_track_update
     logic signed [63:0] rate_dt_product;
 
     ctr_mult #(
-        .A_W    (32),
-        .B_W    (32),
-        .LATENCY(L_PF)
+        .A_W          (32),
+        .B_W          (32),
+        .LATENCY      (L_PF),
+        .SPLIT_PRODUCT(1'b1)
     ) u_mult_phase_freq (
         .clk_i(clk_i),
         .a_i  (tok_q[LAUNCH_A].nco.freq),
@@ -315,9 +366,10 @@ module ctr_track_update
     );
 
     ctr_mult #(
-        .A_W    (32),
-        .B_W    (32),
-        .LATENCY(L_PF)
+        .A_W          (32),
+        .B_W          (32),
+        .LATENCY      (L_PF),
+        .SPLIT_PRODUCT(1'b1)
     ) u_mult_phase_rate (
         .clk_i(clk_i),
         .a_i  (tok_q[LAUNCH_A].nco.rate),
@@ -326,9 +378,10 @@ module ctr_track_update
     );
 
     ctr_mult #(
-        .A_W    (64),
-        .B_W    (32),
-        .LATENCY(L_PRR)
+        .A_W          (64),
+        .B_W          (32),
+        .LATENCY      (L_PRR),
+        .SPLIT_PRODUCT(1'b1)
     ) u_mult_phase_square (
         .clk_i(clk_i),
         .a_i  (rate_dt_product),
@@ -379,7 +432,7 @@ module ctr_track_update
       tok_d[s] = tok_q[s-1];
     end
 
-    tok_d[ST_FSUM].freq_sum = add33(33'(tok_q[ST_FSUM-1].nco.freq), 33'(tok_q[ST_FSUM-1].resid));
+    tok_d[ST_FSUM].freq_sum = measured_freq;
     tok_d[ST_DIFF].time_diff = time_diff;
     tok_d[ST_DIFF].phase_diff = phase_diff;
     tok_d[ST_DIFF].epoch = epoch;
@@ -478,10 +531,8 @@ module ctr_track_update
     tok_d[ST_LIMIT].jerk_limited = sat32(64'(tok_q[ST_LIMIT-1].jerk_corr));
 
     // Add them to the state
-    tok_d[ST_RJSUM].rate_sum =
-        add33(33'(tok_q[ST_RJSUM-1].state.rate), 33'(tok_q[ST_RJSUM-1].rate_limited));
-    tok_d[ST_RJSUM].jerk_sum =
-        add33(33'(tok_q[ST_RJSUM-1].state.jerk), 33'(tok_q[ST_RJSUM-1].jerk_limited));
+    tok_d[ST_RJSUM].rate_sum = corrected_rate;
+    tok_d[ST_RJSUM].jerk_sum = corrected_jerk;
 
     // Limit the rate and jerk, and pick the rate of the record
     begin
@@ -520,8 +571,7 @@ module ctr_track_update
     tok_d[ST_DOPR].doppler_round = doppler_round;
     tok_d[ST_DOP].doppler = sat32($signed(tok_q[ST_DOP-1].doppler_round) >>> 24);
     tok_d[ST_RATEP].rate_product = 64'(rate_record_product);
-    tok_d[ST_RATE].doppler_rate = 32
-        '(add33(33'(tok_q[ST_RATE-1].rate_product[63:32]), 33'(tok_q[ST_RATE-1].rate_product[31])));
+    tok_d[ST_RATE].doppler_rate = rounded_rate;
     tok_d[ST_P1].phase_part = phase_part;
     tok_d[ST_PF].phase_freq = 48'(phase_freq_product >>> 22);
     tok_d[ST_PRR].phase_rate = 48'(phase_rate_product >>> 61);

@@ -4,7 +4,7 @@
 
 # Cut out every unchanged block as shared ports, so that only the bank's own logic is compared
 [gold]
-read_slang -D SYNTHESIS +incdir+gold gold/ctr_pkg.sv gold/ctr_track_pkg.sv gold/ctr_mult.sv gold/ctr_track_div.sv gold/ctr_ram_1r1w.sv gold/ctr_fifo.sv gold/ctr_track_add.sv gold/ctr_track_update.sv gold/ctr_track_prop.sv gold/ctr_track.sv --top ctr_track --keep-hierarchy
+read_slang -D SYNTHESIS +incdir+gold gold/ctr_pkg.sv gold/ctr_track_pkg.sv gold/ctr_mult.sv gold/ctr_track_div.sv gold/ctr_ram_1r1w.sv gold/ctr_fifo.sv gold/ctr_track_sum.sv gold/ctr_track_add.sv gold/ctr_track_update.sv gold/ctr_track_prop.sv gold/ctr_track.sv --top ctr_track --keep-hierarchy
 prep -top ctr_track
 blackbox ctr_track_update* ctr_track_prop* ctr_track_div* ctr_ram_1r1w* ctr_fifo*
 flatten
@@ -12,7 +12,7 @@ expose -evert ctr_track/t:ctr_*
 opt_clean
 
 [gate]
-read_slang -D SYNTHESIS +incdir+gate gate/ctr_pkg.sv gate/ctr_track_pkg.sv gate/ctr_mult.sv gate/ctr_track_div.sv gate/ctr_ram_1r1w.sv gate/ctr_fifo.sv gate/ctr_track_add.sv gate/ctr_track_update.sv gate/ctr_track_prop.sv gate/ctr_track.sv --top ctr_track --keep-hierarchy
+read_slang -D SYNTHESIS +incdir+gate gate/ctr_pkg.sv gate/ctr_track_pkg.sv gate/ctr_mult.sv gate/ctr_track_div.sv gate/ctr_ram_1r1w.sv gate/ctr_fifo.sv gate/ctr_track_sum.sv gate/ctr_track_add.sv gate/ctr_track_update.sv gate/ctr_track_prop.sv gate/ctr_track.sv --top ctr_track --keep-hierarchy
 prep -top ctr_track
 blackbox ctr_track_update* ctr_track_prop* ctr_track_div* ctr_ram_1r1w* ctr_fifo*
 flatten

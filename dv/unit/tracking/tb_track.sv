@@ -9,7 +9,7 @@ module tb_track;
   parameter bit CARRIER_PHASE_EN = 1'b1;
 
   localparam int unsigned TIMEOUT_CYCLES = 5_000_000;
-  localparam int unsigned RECORD_LATENCY = 24;
+  localparam int unsigned RECORD_LATENCY = 26;
 
   logic                            clk_i;
   logic                            rst_ni;
