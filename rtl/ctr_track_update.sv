@@ -32,7 +32,7 @@ module ctr_track_update
   localparam int unsigned L_SQUARE = mult_latency(STEP_W, STEP_W) + 1;
   localparam int unsigned L_PF = mult_latency(32, 32);
   localparam int unsigned L_PRR = mult_latency(64, 32);
-  localparam int unsigned L_RATE = mult_latency(32, 29);
+  localparam int unsigned L_RATE = mult_latency(32, 32);
 
   // Measurement stages: stage s is computed from register s - 1, and a unit
   // started from register s delivers its output to stage s + latency + 1
@@ -219,7 +219,7 @@ module ctr_track_update
   logic signed [        48:0] rate_product;
   logic signed [        40:0] jerk_product;
   logic signed [        60:0] doppler_product;
-  logic signed [        60:0] rate_record_product;
+  logic signed [        63:0] rate_record_product;
   logic signed [SQUARE_W-1:0] square_product;
 
   ctr_mult #(
@@ -323,13 +323,13 @@ module ctr_track_update
 
   ctr_mult #(
       .A_W          (32),
-      .B_W          (29),
+      .B_W          (32),
       .LATENCY      (L_RATE),
       .SPLIT_PRODUCT(1'b1)
   ) u_mult_rate_record (
       .clk_i(clk_i),
       .a_i  (tok_q[ST_RATEC].record_rate),
-      .b_i  (29'(C_RATE)),
+      .b_i  (32'(C_RATE)),
       .p_o  (rate_record_product)
   );
 
