@@ -24,6 +24,9 @@ package ctr_track_pkg;
   // Rate correction before the shift right, with room for the rate gain shift
   localparam int unsigned RATE_CORR_W = 56;
 
+  // Jerk product moved up by 10 bits before the jerk gain shift
+  localparam int unsigned JERK_CORR_W = 51;
+
   typedef logic signed [FREQ_W-1:0] freq_t;
 
   // Digits of a ctr_mult operand, the top digit one bit wider
@@ -31,7 +34,8 @@ package ctr_track_pkg;
     return (width <= digit_w + 1) ? 1 : (width + digit_w - 2) / digit_w;
   endfunction
 
-  // Shortest ctr_mult latency with 16x8 digit products and 32-bit carry segments
+  // Shortest ctr_mult latency with 16x8 digit products registered in carry-save
+  // form and 32-bit carry segments
   function automatic int unsigned mult_latency(int unsigned a_w, int unsigned b_w);
     int unsigned wide;
     int unsigned narrow;
@@ -39,7 +43,7 @@ package ctr_track_pkg;
     wide   = (a_w > b_w) ? a_w : b_w;
     narrow = (a_w > b_w) ? b_w : a_w;
     parts  = mult_digits(wide, 16) * mult_digits(narrow, 8);
-    return $clog2(parts) + (a_w + b_w + 31) / 32;
+    return 1 + $clog2(parts) + (a_w + b_w + 31) / 32;
   endfunction
 
   // Latency of ctr_track_add
@@ -124,7 +128,14 @@ package ctr_track_pkg;
     toa_t                          time_corr;
     freq_t                         freq_corr;
     logic [2:0]                    rate_shift;
+    logic [4:0]                    jerk_shift;
     logic signed [RATE_CORR_W-1:0] rate_corr;
+    logic signed [JERK_CORR_W-1:0] jerk_corr;
+    logic signed [31:0]            rate_limited;
+    logic signed [31:0]            jerk_limited;
+    logic signed [32:0]            rate_sum;
+    logic signed [32:0]            jerk_sum;
+    logic signed [FREQ_W:0]        freq_updated;
     logic signed [31:0]            record_rate;
 
     // Record fields
@@ -154,10 +165,12 @@ package ctr_track_pkg;
 
     // Propagation
     toa_t                     toa_step;
+    logic signed [32:0]       rate_added;
     logic signed [31:0]       rate_next;
     logic signed [33:0]       rate_twice;
     logic [STEP_SQUARE_W-1:0] step_square;
-    freq_t                    freq_advance;
+    logic signed [FREQ_W:0]   freq_advance;
+    logic signed [FREQ_W+1:0] freq_advanced;
     freq_t                    freq_next;
     logic signed [51:0]       phase_linear;
     logic signed [51:0]       phase_cubic;
