@@ -137,11 +137,15 @@ def correlate(win_i, win_q, first_time, preamble, preamble_len, decim, offsets, 
     power = sum_i * sum_i + sum_q * sum_q
     peak = int(np.argmax(power))
 
-    # Segment phase vector
+    # Phase vector over all segment pairs, weighted by their distance
     si = [int(v) for v in seg_i[peak]]
     sq = [int(v) for v in seg_q[peak]]
-    d_i = sum(si[j] * si[j + 1] + sq[j] * sq[j + 1] for j in range(15))
-    d_q = sum(si[j] * sq[j + 1] - sq[j] * si[j + 1] for j in range(15))
+    d_i = d_q = 0
+    for j in range(1, 16):
+        run_i = sum((j - i) * si[i] for i in range(j))
+        run_q = sum((j - i) * sq[i] for i in range(j))
+        d_i += run_i * si[j] + run_q * sq[j]
+        d_q += run_i * sq[j] - run_q * si[j]
 
     # Magnitudes and angles
     below, above = max(peak - 1, 0), min(peak + 1, count - 1)
@@ -161,14 +165,18 @@ def correlate(win_i, win_q, first_time, preamble, preamble_len, decim, offsets, 
         fraction = step if mag_above >= mag_below else -step
     toa = (64 * int(first_time) + 64 * decim * (first_row + peak) + fraction) & TOA_MASK
 
-    # Residual frequency
+    # Residual frequency, v_s spanning N / 2 samples
     bin_signed = signed(rotation_bin, 8)
-    freq = v_signed + 4096 * bin_signed
-    magnitude = (abs(freq) * 4096 + decim // 2) // decim
+    freq = 8 * v_signed + 4096 * length * bin_signed
+    span = length * decim
+    magnitude = (abs(freq) * 4096 + span // 2) // span
     resid = magnitude if freq >= 0 else -magnitude
 
-    # Carrier angle
-    angle = (u + 256 * ((rotation_bin * (odd + peak)) % 256) - ((v_signed * (refs - 1) + 16) >> 5)
+    # Carrier angle, moved back by v_s (N - 1) / N
+    tail = (abs(v_signed) + 2 * length) // (4 * length)
+    if v_signed < 0:
+        tail = -tail
+    angle = (u + 256 * ((rotation_bin * (odd + peak)) % 256) - v_signed + tail
              + ((resid * fraction + (1 << 21)) >> 22)) % (1 << 16)
 
     # C/N0

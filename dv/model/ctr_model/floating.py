@@ -109,9 +109,10 @@ def correlate(window, decim, offsets, preamble, preamble_len):
         if den > 0:
             fraction = float(np.clip((above - below) / den / 2.0, -0.5, 0.5))
 
-    # Frequency from segment phase differences
-    vector = np.sum(np.conj(segments[peak, :15]) * segments[peak, 1:])
-    per_sample = np.angle(vector) / (2 * np.pi) / 16.0
+    # Frequency from all segment pairs weighted by their distance
+    row = segments[peak]
+    vector = sum((j - i) * np.conj(row[i]) * row[j] for j in range(1, 16) for i in range(j))
+    per_sample = np.angle(vector) / (np.pi * refs)
     resid_hz = per_sample * SAMPLE_RATE / decim
 
     # Carrier angle at the preamble start

@@ -40,15 +40,15 @@ def test_status_without_correlation():
     assert correlate(empty, empty, 0, 0, 32, 64, 16, unsettled=True).status == CORR_UNSETTLED
 
 
-def burst_window(offset_samples, doppler=2500.0, decim=64, offsets=16, cn0=None):
-    preamble, length = 0x2B7E151628AED2A6, 64
+def burst_window(offset_samples, doppler=2500.0, decim=64, offsets=16, cn0=None, length=64, nco_error=0.0):
+    preamble = 0x2B7E151628AED2A6 & ((1 << length) - 1)
     arrival = 6000.0 + offset_samples
     trajectory = LinearTrajectory(1.6e9, doppler, 0.0, reference_time=arrival / 28.125e6, phase_cycles=0.25)
     source = BurstSource(trajectory, preamble, length, decim, 10**9, arrival, payload_symbols=8, bursts=1)
     total = 6000 + (offsets + 280) * decim + 2000
     x_i, x_q = quantize(Scenario([source], total, cn0_dbhz=cn0, signal_lsb=400.0, seed=5).render())
     slot = Slot()
-    slot.update(NcoUpdate(0, hz_to_freq_word(doppler), 0, decim))
+    slot.update(NcoUpdate(0, hz_to_freq_word(doppler - nco_error), 0, decim))
     out = slot.run(x_i, x_q, total)
     start = 6000 - offsets // 2 * decim
     first = int(np.nonzero(((out.stamp - start) & TIME_MASK) < (1 << 47))[0][0])
@@ -94,3 +94,14 @@ def test_segment_vector_scaling():
     assert scale_vector((1 << 40) + 5, -(1 << 38)) == (((1 << 40) + 5) >> 12, -(1 << 26))
     x, y = scale_vector(-(1 << 29), 3)
     assert (x, y) == (-(1 << 29), 3)
+
+
+def test_residual_frequency_from_weighted_pairs():
+    print("correlator: residual frequency of a noiseless burst from the weighted segment pairs")
+    for length, error in ((64, 300.0), (64, -1200.0), (32, 900.0), (32, -2500.0)):
+        out, first, size, _, preamble, _ = burst_window(0.0, length=length, nco_error=error)
+        result = correlate(out.i[first:first + size], out.q[first:first + size], int(out.stamp[first]),
+                           preamble, length, 64, 16)
+        measured = result.resid_freq * 28.125e6 / 2**32
+        assert result.status == CORR_OK
+        assert abs(measured - error) < 0.02 * abs(error) + 5, (length, error, measured)
