@@ -163,6 +163,8 @@ def channel_config(case, spec, sources):
     cfg.gain_freq = gains.get("freq", 32768)
     cfg.gain_rate = gains.get("rate", min(65535, (1 << 34) // (256 * cfg.period)))
     cfg.gain_rate_shift = gains.get("rate_shift", 0)
+    cfg.gain_jerk = gains.get("jerk", 128)
+    cfg.gain_jerk_shift = gains.get("jerk_shift", 10)
     return cfg
 
 

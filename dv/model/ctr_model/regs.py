@@ -140,6 +140,8 @@ class ChannelConfig:
     gain_freq: int = 0x4000
     gain_rate: int = 0x1000
     gain_rate_shift: int = 0
+    gain_jerk: int = 128
+    gain_jerk_shift: int = 10
 
     def register_values(self):
         """Register writes that program this configuration, in address order."""
@@ -158,7 +160,8 @@ class ChannelConfig:
             (CH_LOCK, self.lock_threshold & 0xFFFF | self.miss_limit << 16),
             (CH_GAIN_TIME, self.gain_time & 0xFFFF),
             (CH_GAIN_FREQ, self.gain_freq & 0xFFFF),
-            (CH_GAIN_RATE, self.gain_rate & 0xFFFF | (self.gain_rate_shift & 7) << 16),
+            (CH_GAIN_RATE, self.gain_rate & 0xFFFF | (self.gain_rate_shift & 7) << 16
+             | (self.gain_jerk_shift & 31) << 19 | (self.gain_jerk & 255) << 24),
         ]
 
     def with_register(self, offset, value, combine=True):
@@ -209,6 +212,8 @@ class ChannelConfig:
         elif offset == CH_GAIN_RATE:
             new.gain_rate = value & 0xFFFF
             new.gain_rate_shift = (value >> 16) & 7
+            new.gain_jerk_shift = (value >> 19) & 31
+            new.gain_jerk = (value >> 24) & 255
         else:
             raise ValueError(f"offset {offset:#x} is not a configuration register")
         return new

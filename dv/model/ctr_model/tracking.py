@@ -27,8 +27,12 @@ def wrap(value, bits):
     return value - (1 << bits) if value >> (bits - 1) else value
 
 
+def saturate(value, bits):
+    return max(-(1 << (bits - 1)), min((1 << (bits - 1)) - 1, value))
+
+
 def sat32(value):
-    return max(-(1 << 31), min((1 << 31) - 1, value))
+    return saturate(value, 32)
 
 
 def time_reached(a, b):
@@ -58,8 +62,8 @@ def propagate(state, step, k_const):
     d = (phi * k_const) >> 42
     return Prediction(
         T=(T + 64 * step - d) & TOA_MASK,
-        F=wrap(F + (((2 * W + J) * step) >> 17), 48),
-        W=wrap(W + J, 32) if step != 0 else W,
+        F=saturate(F + (((2 * W + J) * step) >> 17), 48),
+        W=sat32(W + J) if step != 0 else W,
         J=J,
     )
 
@@ -217,11 +221,13 @@ class TrackingBank:
         if measured:
             et = sat32(wrap(result.toa - state.T, 54))
             ef = result.resid_freq
+            rate = sat32((ef * cfg.gain_rate << cfg.gain_rate_shift) >> 2)
+            jerk = sat32((ef * cfg.gain_jerk << 10) >> cfg.gain_jerk_shift)
             state = Prediction(
                 T=(state.T + ((et * cfg.gain_time) >> 16)) & TOA_MASK,
-                F=wrap(state.F + ef * cfg.gain_freq, 48),
-                W=wrap(state.W + ((ef * cfg.gain_rate << cfg.gain_rate_shift) >> 2), 32),
-                J=wrap(state.J + ((ef * cfg.gain_rate << cfg.gain_rate_shift) >> 5), 32),
+                F=saturate(state.F + ef * cfg.gain_freq, 48),
+                W=sat32(state.W + rate),
+                J=sat32(state.J + jerk),
             )
 
         # Lock state and misses

@@ -63,4 +63,15 @@ def test_rate_gain_shift_field():
     assert chip.apb_write(0, regs.channel_reg(0, 3, regs.CH_GAIN_RATE), 0x0007_1234, 0) is True
     assert (chip.shadow[3].gain_rate, chip.shadow[3].gain_rate_shift) == (0x1234, 7)
     cfg = regs.ChannelConfig(gain_rate=0x800, gain_rate_shift=5)
-    assert dict(cfg.register_values())[regs.CH_GAIN_RATE] == 0x0005_0800
+    assert dict(cfg.register_values())[regs.CH_GAIN_RATE] == 0x8055_0800
+
+
+def test_jerk_gain_fields():
+    print("registers: GAIN_RATE[23:19] and [31:24] hold the jerk shift and gain, reset 0x80501000")
+    chip = model()
+    assert dict(regs.ChannelConfig().register_values())[regs.CH_GAIN_RATE] == 0x8050_1000
+    assert chip.apb_write(0, regs.channel_reg(0, 3, regs.CH_GAIN_RATE), 0xFFF8_4321, 0) is True
+    shadow = chip.shadow[3]
+    assert (shadow.gain_rate, shadow.gain_rate_shift, shadow.gain_jerk_shift, shadow.gain_jerk) == (0x4321, 0, 31, 255)
+    cfg = regs.ChannelConfig(gain_rate=14_942, gain_rate_shift=0, gain_jerk=131, gain_jerk_shift=10)
+    assert dict(cfg.register_values())[regs.CH_GAIN_RATE] == 131 << 24 | 10 << 19 | 14_942

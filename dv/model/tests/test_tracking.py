@@ -81,7 +81,7 @@ def test_start_below_the_lead_gives_a_miss_record():
 
 
 def test_rate_gain_shift_scales_the_exact_product():
-    print("tracking: the rate gain shift multiplies ef * gr before the right shifts")
+    print("tracking: the rate and jerk shifts apply to the exact products before the right shifts")
     from ctr_model.correlator import CORR_OK
     from ctr_model.tracking import TrackingBank
 
@@ -99,15 +99,18 @@ def test_rate_gain_shift_scales_the_exact_product():
         close_time = 120000
         nco_freq = nco_rate = nco_cycles = nco_phase = nco_sample_time = 0
 
-    for shift in (0, 4, 7):
+    for shift, jerk_shift in ((0, 0), (4, 10), (7, 31)):
         bank = TrackingBank()
         cfg = ChannelConfig(decim=64, offsets=16, period=40000, start=100000, gain_rate=0x8001,
-                            gain_rate_shift=shift, lock_threshold=0)
+                            gain_rate_shift=shift, gain_jerk=201, gain_jerk_shift=jerk_shift, lock_threshold=0)
         bank.enable(0, cfg, 0, True, 1000)
         before = bank.channels[0].state
         bank.process(Result(), Close(), cfg, 0, False)
         product = -3 * 0x8001 * (1 << shift)
-        assert bank.channels[0].state.J == before.J + (product >> 5)
+        after = bank.channels[0].state
+        assert after.J == before.J + ((-3 * 201 * 1024) >> jerk_shift)
+        # One propagation to the next window adds J to W
+        assert after.W - after.J == before.W + (product >> 2)
 
 
 def test_due_time_leaves_the_window_to_the_outstanding_one():
@@ -129,3 +132,46 @@ def test_due_time_leaves_the_window_to_the_outstanding_one():
                     margin = start - (due + UPDATE_EPOCH + 20 * decim)
                     smallest = margin if smallest is None else min(smallest, margin)
     assert smallest > 10_000
+
+
+def test_propagation_saturates_frequency_and_rate():
+    print("tracking: F and W stop at the ends of their ranges instead of wrapping")
+    from ctr_model.tracking import Prediction, propagate
+    top48, top32 = (1 << 47) - 1, (1 << 31) - 1
+    state = propagate(Prediction(T=0, F=top48 - 5, W=top32 - 3, J=1000), 32768, 1 << 31)
+    assert (state.F, state.W) == (top48, top32)
+    state = propagate(Prediction(T=0, F=-top48, W=-top32, J=-1000), 32768, 1 << 31)
+    assert (state.F, state.W) == (-top48 - 1, -top32 - 1)
+    state = propagate(Prediction(T=0, F=5, W=top32, J=1000), 0, 1 << 31)
+    assert (state.F, state.W) == (5, top32)
+
+
+def test_measurement_saturates_every_correction():
+    print("tracking: the rate and jerk corrections and the corrected words are limited")
+    from ctr_model.correlator import CORR_OK
+    from ctr_model.tracking import TrackingBank
+
+    class Close:
+        channel = 0
+        client = 0
+        seq = 0
+        close_time = 120000
+        nco_freq = nco_rate = nco_cycles = nco_phase = nco_sample_time = 0
+
+    top32 = (1 << 31) - 1
+    for ef in (3_000_000, -3_000_000):
+        class Result:
+            status = CORR_OK
+            cn0 = 60 * 256
+            toa = 64 * 100000
+            resid_freq = ef
+            angle = 0
+
+        bank = TrackingBank()
+        cfg = ChannelConfig(decim=64, offsets=16, period=40000, start=100000, gain_rate=0xFFFF, gain_rate_shift=7,
+                            gain_jerk=255, gain_jerk_shift=0, gain_freq=0xFFFF, lock_threshold=0)
+        bank.enable(0, cfg, 0, True, 1000)
+        bank.process(Result(), Close(), cfg, 0, False)
+        after = bank.channels[0].state
+        limit = top32 if ef > 0 else -top32 - 1
+        assert after.J == limit and after.W == limit
