@@ -31,7 +31,7 @@ SEGMENT_LEN = 16
 MAP_ROWS = 64
 MAP_BINS = 256
 MAX_GUARD_ROWS = 36
-GUARD_PRODUCT = 2304
+GUARD_SPAN = 4500
 MAX_BURSTS = 4
 MAX_HYPOTHESES = 17
 HYPOTHESIS_STEP_HZ = 50.0
@@ -66,7 +66,7 @@ FLAG_RETUNED = 1 << 4
 
 
 def guard_rows(decim):
-    return min(MAX_GUARD_ROWS, -(-GUARD_PRODUCT // decim))
+    return min(MAX_GUARD_ROWS, -(-(GUARD_SPAN + decim) // (2 * decim)))
 
 
 def freq_word_hz(word):

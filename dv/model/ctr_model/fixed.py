@@ -50,6 +50,11 @@ class Close:
     samples_q: np.ndarray = None
 
 
+def verify_row(guard, row):
+    """First snapshot row of the verification window, centred on the peak row where the guard allows."""
+    return min(max(guard + row - 32, 0), 2 * guard)
+
+
 def grid_offset(close):
     """Input samples from the start the capture asked for to the snapshot's first sample."""
     offset = (close.first_time - close.start) & TIME_MASK
@@ -622,7 +627,8 @@ class ChipModel:
         found = None
         for peak in peaks[:cfg.verify_count]:
             result = correlate(close.samples_i, close.samples_q, close.first_time, close.cfg.preamble,
-                               close.cfg.preamble_len, close.cfg.decim, 64, first_row=guard, rotation_bin=peak.bin)
+                               close.cfg.preamble_len, close.cfg.decim, 64, first_row=verify_row(guard, peak.row),
+                               rotation_bin=peak.bin)
             if result.status == CORR_OK and result.cn0 >= cfg.lock_threshold:
                 found = (peak, result)
                 break

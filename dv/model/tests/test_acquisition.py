@@ -172,3 +172,24 @@ def test_grid_difference_can_push_a_burst_past_the_guard():
 def model_bins():
     bins = np.arange(256)
     return np.where(bins < 128, bins, bins - 256)
+
+
+def test_guard_covers_the_search_at_the_worst_point():
+    print("acquisition: no bin inside the Doppler limit moves past the guard over 3 s at 1.5 GHz")
+    from ctr_model.acquisition import DOPPLER_LIMIT, signed_bins
+    from ctr_model.constants import guard_rows
+    largest = {}
+    for decim in range(64, 257):
+        guard = guard_rows(decim)
+        worst = 0
+        for first_offset, last_offset in ((0, decim - 1), (decim - 1, 0)):
+            first_times = [first_offset, 84_375_000 + last_offset]
+            rows, _, grids = combine_coefficients(first_times, decim, 1_500_000_000, [first_offset, last_offset])
+            signed = signed_bins()
+            inside = 2 * np.abs(signed * (1 << 24)) <= DOPPLER_LIMIT * decim
+            shifts = (signed * rows[0] + grids[0] + (1 << 15)) >> 16
+            worst = max(worst, int(np.max(np.abs(shifts[inside]))))
+        assert worst <= guard, f"R = {decim}: shift {worst} rows past guard {guard}"
+        largest[decim] = worst
+    assert (largest[64], largest[128], largest[256]) == (36, 18, 10)
+    assert (guard_rows(64), guard_rows(128), guard_rows(256)) == (36, 19, 10)
