@@ -126,7 +126,14 @@ class Script:
         return rendered
 
 
-def channel_config(case, spec, sources):
+def for_build(value, combine):
+    """A value given per build as {"default": ..., "reduced": ...}, or one value for both."""
+    if isinstance(value, dict):
+        return value["default" if combine else "reduced"]
+    return value
+
+
+def channel_config(case, spec, sources, combine=True):
     source = sources.get(spec.get("source"))
     cfg = regs.ChannelConfig()
     cfg.preamble = number(spec.get("preamble", source.preamble if source else 0))
@@ -138,7 +145,7 @@ def channel_config(case, spec, sources):
 
     # Predict the first burst after the channel can open a window
     if "start" in spec:
-        cfg.start = number(spec["start"])
+        cfg.start = number(for_build(spec["start"], combine))
         doppler, rate = spec.get("doppler_hz", 0.0), spec.get("rate_hz_s", 0.0)
     else:
         truth = source.truth(64)
@@ -219,7 +226,7 @@ def build_script(case, sources, combine):
             script.write(0, regs.client_page(ring["client"]) + regs.RING_CTRL, 1, user)
     for spec in case.get("channels", []):
         client, channel = spec.get("client", 0), spec["channel"]
-        cfg = channel_config(case, spec, sources)
+        cfg = channel_config(case, spec, sources, combine)
         check_config(cfg, combine, channel)
         for offset, value in cfg.register_values():
             script.write(0, regs.channel_reg(client, channel, offset), value, user)

@@ -19,9 +19,14 @@ SECOND = 28_125_000
 RATE_PER_HYPOTHESIS = 1_166_016
 RESULT_HAZARD = UPDATE_EPOCH
 CLOSE_LEEWAY = 300
-VERIFY_CYCLES = 2052
+QUEUE_STEPS = 64
+LOAD_CYCLES = 200
+READ_STALLS = 300
+VERIFY_MIN = 1430
+VERIFY_CYCLES = 2056
 HANDOFF_TRACK_JOBS = 48
-VERIFY_QUEUE_JOBS = 49
+HANDOFF_STEPS = 4
+REPORT_STEPS = 8
 
 
 @dataclass
@@ -121,8 +126,20 @@ class AcqJob:
     last_close: Close = None
     centre_freq: int = 0
     centre_rate: int = 0
-    ready_time: int = 0
     pending_start: int = 0
+    joined: tuple = None
+    cycles: int = 0
+    correction: int = 0
+    corrected: bool = False
+    start: tuple = None
+    valid: tuple = None
+    formed: tuple = None
+    report: tuple = None
+    peaks: list = None
+    verify: int = 0
+    due: int = 0
+    found: tuple = None
+    handoff_time: tuple = None
 
 
 @dataclass
@@ -171,9 +188,13 @@ class ChipModel:
         self.jobs = {}
         self.queues = [[] for _ in range(NUM_CLIENTS)]
         self.last_served = NUM_CLIENTS - 1
-        self.engine_free_at = 0
-        self.verify_free_at = None
-        self.verify_depth = 0
+        self.deficits = [0] * NUM_CLIENTS
+        self.engine_ready = (0, 0)
+        self.engine_next = (0, 0)
+        self.dispatch_planned = False
+        self.results = []
+        self.verifying = []
+        self.finished = []
         self.pool_owner = {}
         self.slot_client = {}
         self.timers = []
@@ -558,38 +579,109 @@ class ChipModel:
             del self.slot_client[job.slot]
             job.last_close = close
             job.state = "queued"
-            job.ready_time = close.close_time
-            self.queues[job.client].append(job)
-            self._dispatch(close.close_time)
+            self._queue_job(job)
+
+    # Engine queue
+
+    def _queue_job(self, job):
+        close = job.last_close
+        job.joined = (CYCLES_PER_SAMPLE * close.close_time,
+                      CYCLES_PER_SAMPLE * (close.close_time + close.cfg.decim) + QUEUE_STEPS)
+        self.queues[job.client].append(job)
+        self._replenish()
+        self._plan_dispatch()
+
+    def _moved_on(self, job):
+        return (self.bank.channels[job.channel].generation != job.generation
+                or self.management.owners[job.channel] != job.client)
+
+    def _decision(self):
+        joined = [job.joined for queue in self.queues for job in queue]
+        return (max(self.engine_ready[0], min(lo for lo, _ in joined)),
+                max(self.engine_ready[1], min(hi for _, hi in joined)))
+
+    def _plan_dispatch(self):
+        if self.dispatch_planned or not any(self.queues):
+            return
+        self.dispatch_planned = True
+        self._timer(self._decision()[1] // CYCLES_PER_SAMPLE + 1, "dispatch", None)
+
+    def _present(self):
+        return {client for client in range(NUM_CLIENTS) if self.queues[client]}
+
+    def _replenish(self, deficits=None, present=None):
+        deficits = self.deficits if deficits is None else deficits
+        present = self._present() if present is None else present
+        if present and not any(deficits[client] > 0 for client in present):
+            rounds = min(-(-(1 - deficits[client]) // (2048 * self.management.weights[client]))
+                         for client in present)
+            for client in present:
+                deficits[client] += rounds * 2048 * self.management.weights[client]
+        for client in range(NUM_CLIENTS):
+            if client not in present and deficits[client] > 0:
+                deficits[client] = 0
+        return deficits
+
+    def _choose(self, present, deficits):
+        deficits = self._replenish(list(deficits), present)
+        for step in range(1, NUM_CLIENTS + 1):
+            client = (self.last_served + step) % NUM_CLIENTS
+            if client in present and deficits[client] > 0:
+                return client, deficits
+        raise AssertionError("deficit round robin found no client")
 
     def _dispatch(self, time):
-        if wrap(time - self.engine_free_at, 48) < 0:
-            waiting = [job.channel for queue in self.queues for job in queue
-                       if self.bank.channels[job.channel].generation == job.generation]
-            if waiting:
-                raise CaseHazard(f"jobs of channels {waiting} wait for the engine behind another job, "
-                                 f"whose end is not modelled")
-            return
-
-        # Discard jobs whose channel moved on
+        self.dispatch_planned = False
         for client in range(NUM_CLIENTS):
             queue = self.queues[client]
-            while queue and (self.bank.channels[queue[0].channel].generation != queue[0].generation
-                             or self.management.owners[queue[0].channel] != queue[0].client):
+            while queue and self._moved_on(queue[0]):
                 self._free_job(queue.pop(0))
-        busy = [client for client in range(NUM_CLIENTS) if self.queues[client]]
-        if len(busy) > 1:
-            raise CaseHazard(f"jobs of clients {busy} wait for the engine together, so the order depends on "
-                             f"the deficit counters")
-        if not busy:
+        if not any(self.queues):
             return
-        client = busy[0]
-        job = self.queues[client].pop(0)
-        self.last_served = client
-        job.state = "running"
-        self._engine(time, job)
+        decision = self._decision()
 
-    def _engine(self, time, job):
+        # Refuse an order that the timing inside the decision's span could change
+        present = self._present()
+        client, deficits = self._choose(present, self.deficits)
+        doubtful = [other for other in present if self.queues[other][0].joined[1] > decision[0]]
+        if len(present) > 1:
+            for other in doubtful:
+                if self._choose(present - {other}, self.deficits)[0] != client:
+                    raise CaseHazard(f"capture jobs of clients {sorted(present)} reach the engine within the "
+                                     f"timing of one dispatch, so the order depends on it")
+            for job in self.results:
+                if job.valid[1] + QUEUE_STEPS >= decision[0] and job.valid[0] - QUEUE_STEPS <= decision[1]:
+                    sign = -1 if job.corrected else 1
+                    shifted = list(self.deficits)
+                    shifted[job.client] += sign * job.correction
+                    if self._choose(present, shifted)[0] != client:
+                        raise CaseHazard(f"dispatch at {decision[0] // CYCLES_PER_SAMPLE} meets the deficit "
+                                         f"correction of channel {job.channel}'s result")
+
+        # Hand the job to the engine
+        job = self.queues[client].pop(0)
+        self.deficits = deficits
+        self.last_served = client
+        guard = guard_rows(job.last_close.cfg.decim) if self.combine else 0
+        charge = (64 + 2 * guard) * 256 if self.combine else 64 * 256
+        job.cycles = job_cycles(guard, self.combine)
+        job.correction = charge - job.cycles
+        job.corrected = False
+        self.deficits[client] -= charge
+        self._replenish()
+        loaded = (decision[0] + LOAD_CYCLES * job.bursts + 4,
+                  decision[1] + (LOAD_CYCLES + READ_STALLS) * job.bursts + 4)
+        job.start = (max(loaded[0], self.engine_next[0]), max(loaded[1], self.engine_next[1]))
+        job.valid = (job.start[0] + job.cycles + 1, job.start[1] + job.cycles + 1)
+        self.engine_ready = job.start
+        self.engine_next = (job.start[0] + job.cycles, job.start[1] + job.cycles)
+        job.state = "running"
+        self._engine(job)
+        self.results.append(job)
+        self._timer(job.valid[1] // CYCLES_PER_SAMPLE + 1, "result", job)
+        self._plan_dispatch()
+
+    def _engine(self, job):
         close = job.last_close
         cfg = self.active[job.channel]
         guard = guard_rows(close.cfg.decim) if self.combine else 0
@@ -603,59 +695,93 @@ class ChipModel:
             snapshots.append((snap_i, snap_q))
         first_times = [job.closes[burst].first_time for burst in range(job.bursts)]
         grid_offsets = [grid_offset(job.closes[burst]) for burst in range(job.bursts)]
-        peaks = engine_job(snapshots, first_times, close.cfg.preamble, close.cfg.preamble_len, close.cfg.decim,
-                           guard, self.management.carrier_hz, job.centre_freq, cfg.hypotheses, cfg.cfar_guard,
-                           cfg.cfar_ref_log2, cfg.cfar_threshold, combine=self.combine, grid_offsets=grid_offsets)
+        job.peaks = engine_job(snapshots, first_times, close.cfg.preamble, close.cfg.preamble_len,
+                               close.cfg.decim, guard, self.management.carrier_hz, job.centre_freq, cfg.hypotheses,
+                               cfg.cfar_guard, cfg.cfar_ref_log2, cfg.cfar_threshold, combine=self.combine,
+                               grid_offsets=grid_offsets)
+        job.verify = cfg.verify_count
+        job.due = (close.close_time + job.cycles // CYCLES_PER_SAMPLE + close.cfg.decim + 32 * job.bursts
+                   + 128 * job.verify + 32) & TIME_MASK
 
-        # Stamp the hand-off with the job's due time
-        if wrap(time - close.close_time, 48) != 0:
-            raise CaseHazard(f"job of channel {job.channel} waited for the engine, so its hand-off time is not known")
-        cycles = job_cycles(guard, self.combine)
-        verify = cfg.verify_count
-        due = (close.close_time + cycles // CYCLES_PER_SAMPLE + close.cfg.decim + 32 * job.bursts + 128 * verify
-               + 32) & TIME_MASK
-        formed = time + (cycles + 200 * job.bursts + 4) // CYCLES_PER_SAMPLE
-        late = due + (HANDOFF_TRACK_JOBS * VERIFY_CYCLES * verify) // CYCLES_PER_SAMPLE + 1
-        queued = self.verify_free_at is not None and wrap(self.verify_free_at - formed, 48) > 0
-        if queued:
-            late += (VERIFY_QUEUE_JOBS * VERIFY_CYCLES * self.verify_depth) // CYCLES_PER_SAMPLE
-        self.engine_free_at = formed
-        self.verify_free_at = due
-        self.verify_depth = verify
+    def _tracking_closes(self):
+        closes = [record.close_time for record in self.records]
+        closes += [window.close_time for window in self.windows.values() if window.close_time is not None]
+        return closes
+
+    def _result(self, job):
+        """Take a result into the verification queue and time its checks."""
+        ahead = [other for other in self.verifying if other is not job]
+        if len(ahead) >= 2 and ahead[-2].report[1] > job.valid[0]:
+            raise CaseHazard(f"result of channel {job.channel} finds the verification queue full, and the "
+                             f"engine's hold is not modelled")
+        self.results.remove(job)
+        self.deficits[job.client] += job.correction
+        job.corrected = True
+        self._replenish()
+        self.verifying.append(job)
+        begin = job.valid
+        if ahead:
+            begin = (max(begin[0], ahead[-1].report[0]), max(begin[1], ahead[-1].report[1]))
 
         # Verify peaks in strength order
+        close = job.last_close
+        cfg = self.active[job.channel]
+        guard = guard_rows(close.cfg.decim) if self.combine else 0
         found = None
-        for peak in peaks[:cfg.verify_count]:
+        checks = 0
+        for peak in job.peaks[:job.verify]:
+            checks += 1
             result = correlate(close.samples_i, close.samples_q, close.first_time, close.cfg.preamble,
                                close.cfg.preamble_len, close.cfg.decim, 64, first_row=verify_row(guard, peak.row),
                                rotation_bin=peak.bin)
             if result.status == CORR_OK and result.cn0 >= cfg.lock_threshold:
                 found = (peak, result)
                 break
+
+        # Let tracking jobs go ahead of every check
+        end = (begin[0] + checks * VERIFY_MIN, begin[1] + checks * VERIFY_CYCLES)
+        waits = 0
+        if checks:
+            while True:
+                low = begin[0] // CYCLES_PER_SAMPLE - close.cfg.decim - 2 * CLOSE_LEEWAY
+                high = (end[1] + waits) // CYCLES_PER_SAMPLE + CLOSE_LEEWAY
+                count = sum(1 for when in self._tracking_closes() if low <= when <= high)
+                more = min(count, HANDOFF_TRACK_JOBS * checks) * VERIFY_CYCLES
+                if more == waits:
+                    break
+                waits = more
+        job.formed = (end[0] + HANDOFF_STEPS, end[1] + waits + HANDOFF_STEPS)
+        job.report = (job.formed[0] + REPORT_STEPS, job.formed[1] + REPORT_STEPS)
+        job.found = found
         job.state = "verifying"
-        self._timer(formed, "handoff", (job, peaks, found, formed, due, late, queued))
+        self._timer(job.report[1] // CYCLES_PER_SAMPLE + 1, "handoff", job)
 
     def _timer(self, time, kind, payload):
         self.timer_count += 1
         heapq.heappush(self.timers, (time, self.timer_count, kind, payload))
 
-    def _handoff(self, job, peaks, found, formed, due, late, queued):
+    def _handoff_time(self, job):
+        """Hand-off times that the job can carry: its due time, or the present time once that has passed it."""
+        due = job.due
+        if job.formed[1] < CYCLES_PER_SAMPLE * due:
+            return due, due
+        early = due if job.formed[0] < CYCLES_PER_SAMPLE * due else job.formed[0] // CYCLES_PER_SAMPLE - 2
+        return early, job.formed[1] // CYCLES_PER_SAMPLE + 2
+
+    def _handoff(self, job):
+        self.verifying.remove(job)
         chan = self.bank.channels[job.channel]
         close = job.last_close
-        verify_span = (VERIFY_CYCLES * self.active[job.channel].verify_count) // CYCLES_PER_SAMPLE
+        found = job.found
+        formed = job.formed[0] // CYCLES_PER_SAMPLE
+        early, late = self._handoff_time(job)
 
         # The bank must take the hand-off clear of a result of the same channel
         window = self.windows.get(job.channel)
         if window is not None and window.close_time is not None:
             if (wrap(window.close_time - (formed - CLOSE_LEEWAY), 48) >= 0
-                    and wrap(due + CLOSE_LEEWAY - window.close_time, 48) >= 0):
+                    and wrap(late + CLOSE_LEEWAY - window.close_time, 48) >= 0):
                 raise CaseHazard(f"hand-off of channel {job.channel} meets the close of window {window.close.seq}")
-
-        # A tracking window closing during the verification can delay the hand-off past its due time
-        closes = [record.close_time for record in self.records]
-        closes += [open_window.close_time for open_window in self.windows.values() if open_window.close_time is not None]
-        contended = queued or any(wrap(when - (formed - verify_span - CLOSE_LEEWAY), 48) >= 0
-                                  and wrap(due - when, 48) >= 0 for when in closes)
 
         seq = None
         current = chan.generation == job.generation and self.management.owners[job.channel] == job.client
@@ -665,23 +791,26 @@ class ChipModel:
             rate = wrap(job.centre_rate + (peak.hypothesis - 8) * RATE_PER_HYPOTHESIS, 32)
             cfg = self.active[job.channel]
             forced = self.handoff_override.get(job.channel)
-            if contended:
+            if late != early:
                 outcomes = []
-                for when in (due, late):
+                for when in (early, late):
                     saved = (chan.pending_handoff, chan.generation)
                     outcomes.append(self.bank.handoff(job.channel, job.generation, when, result.toa, freq, rate,
                                                       cfg))
                     chan.pending_handoff, chan.generation = saved
                 if forced is None and outcomes[0] != outcomes[1]:
-                    raise CaseHazard(f"hand-off of channel {job.channel} meets tracking jobs, so its window "
-                                     f"depends on timing: {outcomes}")
-            seq = self.bank.handoff(job.channel, job.generation, due, result.toa, freq, rate, cfg)
+                    raise CaseHazard(f"hand-off of channel {job.channel} is formed between samples {early} and "
+                                     f"{late}, so its window depends on timing: {outcomes}")
+            seq = self.bank.handoff(job.channel, job.generation, early, result.toa, freq, rate, cfg)
             if forced is not None and chan.pending_handoff is not None:
                 self._force_handoff(job.channel, forced, result.toa, freq, rate, cfg)
                 seq = forced
+            job.handoff_time = (early, late)
         self._free_job(job)
-        self.reports.append(AcqReport(late, job.client, job.channel, job.generation, seq is not None, seq or 0,
-                                      found[1].cn0 if seq is not None else 0, peaks, early=formed))
+        self.finished.append(job)
+        self.reports.append(AcqReport(job.report[1] // CYCLES_PER_SAMPLE + 1, job.client, job.channel,
+                                      job.generation, seq is not None, seq or 0,
+                                      found[1].cn0 if seq is not None else 0, job.peaks, early=formed))
 
     def _force_handoff(self, channel, seq, toa, freq, rate, cfg):
         """Rebuild the pending hand-off for a sequence number given by the case."""
@@ -739,9 +868,12 @@ class ChipModel:
                 self._snapshot_closed(key)
             else:
                 _, _, what, payload = heapq.heappop(self.timers)
-                if what == "handoff":
-                    self._handoff(*payload)
+                if what == "dispatch":
                     self._dispatch(time)
+                elif what == "result":
+                    self._result(payload)
+                else:
+                    self._handoff(payload)
         return outcomes
 
     def _track_result(self, channel):

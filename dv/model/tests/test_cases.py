@@ -1,6 +1,7 @@
 # Case writer end to end
 
 import glob
+import heapq
 import os
 
 import pytest
@@ -9,10 +10,7 @@ from ctr_model.cases import CASE_DIR, load_case, run_case, write_outputs
 
 
 # Cases the model refuses, each with its reason; listed as known issues
-UNPREDICTABLE = {
-    "sched_cold_quota": "jobs of one client queue for the engine behind each other, "
-                        "and the model does not predict when a queued job starts",
-}
+UNPREDICTABLE = {}
 
 
 def case_names():
@@ -69,3 +67,33 @@ def test_case_with_illegal_settings_is_refused():
     case["sources"][0]["period"] = 32767
     with pytest.raises(ValueError):
         run_case(case, log=lambda *args: None)
+
+
+def test_waiting_job_keeps_its_due_time(monkeypatch):
+    print("cases: a job that waits for the engine is stamped with its due time, which decides its window")
+    from ctr_model.constants import CYCLES_PER_SAMPLE
+    from ctr_model.fixed import HANDOFF_TRACK_JOBS, VERIFY_CYCLES, ChipModel
+    case = load_case("handoff_behind_engine_job")
+    model = run_case(case, log=lambda *args: None)["model"]
+    ahead, job = [item for item in model.finished if item.channel in (3, 4)][:2]
+    assert (ahead.channel, job.channel) == (3, 4)
+    assert job.joined[1] < ahead.start[0] + ahead.cycles
+    assert job.start[0] >= ahead.start[0] + ahead.cycles
+    assert job.formed[1] < CYCLES_PER_SAMPLE * job.due and job.handoff_time == (job.due, job.due)
+    seq = [report.handoff_seq for report in model.reports if report.channel == 4][0]
+
+    # Stamp the same hand-off with the specification's bound for a job queued behind one engine job
+    bound = job.due + (ahead.cycles + HANDOFF_TRACK_JOBS * VERIFY_CYCLES * job.verify) // CYCLES_PER_SAMPLE
+    original = ChipModel._result
+
+    def form_at_bound(self, item):
+        original(self, item)
+        if item.channel == 4:
+            item.formed = item.report = (CYCLES_PER_SAMPLE * bound, CYCLES_PER_SAMPLE * bound)
+            self.timers = [(bound + 1, *entry[1:]) if entry[3] is item else entry for entry in self.timers]
+            heapq.heapify(self.timers)
+
+    monkeypatch.setattr(ChipModel, "_result", form_at_bound)
+    case["events"] = []
+    late = run_case(case, log=lambda *args: None)["model"]
+    assert [report.handoff_seq for report in late.reports if report.channel == 4][0] == seq + 1
