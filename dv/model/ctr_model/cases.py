@@ -50,7 +50,9 @@ def build_trajectory(spec, carrier_hz):
         return LinearTrajectory(
             carrier_hz, spec.get("doppler_hz", 0.0), spec.get("rate_hz_s", 0.0), spec.get("accel_hz_s2", 0.0),
             reference_time=spec.get("reference_sample", 0) / SAMPLE_RATE, delay_s=spec.get("delay_s", 0.0),
-            phase_cycles=spec.get("phase_cycles", 0.0), code_doppler=spec.get("code_doppler", True))
+            phase_cycles=spec.get("phase_cycles", 0.0), code_doppler=spec.get("code_doppler", True),
+            steps=[(step["sample"] / SAMPLE_RATE, step.get("doppler_hz", 0.0), step.get("rate_hz_s", 0.0))
+                   for step in spec.get("steps", [])])
     if kind == "orbit":
         receiver = Receiver(spec["latitude_deg"], spec["longitude_deg"], spec.get("height_m", 0.0),
                             spec.get("rotating", True))

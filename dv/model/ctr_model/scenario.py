@@ -127,18 +127,28 @@ class LinearTrajectory:
     """Doppler as a polynomial in time around reference_time, with consistent delay."""
 
     def __init__(self, carrier_hz, doppler_hz, rate_hz_s=0.0, accel_hz_s2=0.0, reference_time=0.0,
-                 delay_s=0.0, phase_cycles=0.0, code_doppler=True):
+                 delay_s=0.0, phase_cycles=0.0, code_doppler=True, steps=()):
         self.carrier_hz = carrier_hz
         self.coeffs = (doppler_hz, rate_hz_s, accel_hz_s2)
         self.reference_time = reference_time
         self.delay_s = delay_s
         self.phase_cycles = phase_cycles
         self.code_doppler = code_doppler
+        self.steps = list(steps)
+
+    def _after(self, t, step):
+        return np.maximum(np.asarray(t, dtype=np.float64) - step[0], 0.0)
 
     def _cycles(self, t):
         span = np.asarray(t, dtype=np.float64) - self.reference_time
         freq, rate, accel = self.coeffs
-        return freq * span + rate * span**2 / 2.0 + accel * span**3 / 6.0
+        cycles = freq * span + rate * span**2 / 2.0 + accel * span**3 / 6.0
+
+        # Add each step of Doppler and rate, keeping the phase continuous
+        for step in self.steps:
+            after = self._after(t, step)
+            cycles = cycles + step[1] * after + step[2] * after**2 / 2.0
+        return cycles
 
     def delay(self, t):
         if not self.code_doppler:
@@ -151,12 +161,19 @@ class LinearTrajectory:
     def doppler(self, t):
         span = np.asarray(t, dtype=np.float64) - self.reference_time
         freq, rate, accel = self.coeffs
-        return freq + rate * span + accel * span**2 / 2.0
+        value = freq + rate * span + accel * span**2 / 2.0
+        for step in self.steps:
+            after = self._after(t, step)
+            value = value + np.where(after > 0, step[1] + step[2] * after, 0.0)
+        return value
 
     def doppler_rate(self, t):
         span = np.asarray(t, dtype=np.float64) - self.reference_time
         _, rate, accel = self.coeffs
-        return rate + accel * span
+        value = rate + accel * span
+        for step in self.steps:
+            value = value + np.where(self._after(t, step) > 0, step[2], 0.0)
+        return value
 
 
 @dataclass

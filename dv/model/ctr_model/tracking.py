@@ -68,6 +68,18 @@ def propagate(state, step, k_const):
     )
 
 
+def correct(state, et, ef, cfg):
+    """Measurement correction of the predictor, every correction taken from the state before it."""
+    rate = sat32((ef * cfg.gain_rate << cfg.gain_rate_shift) >> 2)
+    jerk = sat32((ef * cfg.gain_jerk << 10) >> cfg.gain_jerk_shift)
+    return Prediction(
+        T=(state.T + ((et * cfg.gain_time) >> 16)) & TOA_MASK,
+        F=saturate(state.F + ef * cfg.gain_freq, 48),
+        W=sat32(state.W + rate),
+        J=sat32(state.J + jerk),
+    )
+
+
 @dataclass
 class WindowPlan:
     seq: int
@@ -219,16 +231,7 @@ class TrackingBank:
         # Correct the prediction
         state = chan.state
         if measured:
-            et = sat32(wrap(result.toa - state.T, 54))
-            ef = result.resid_freq
-            rate = sat32((ef * cfg.gain_rate << cfg.gain_rate_shift) >> 2)
-            jerk = sat32((ef * cfg.gain_jerk << 10) >> cfg.gain_jerk_shift)
-            state = Prediction(
-                T=(state.T + ((et * cfg.gain_time) >> 16)) & TOA_MASK,
-                F=saturate(state.F + ef * cfg.gain_freq, 48),
-                W=sat32(state.W + rate),
-                J=sat32(state.J + jerk),
-            )
+            state = correct(state, sat32(wrap(result.toa - state.T, 54)), result.resid_freq, cfg)
 
         # Lock state and misses
         lost = False

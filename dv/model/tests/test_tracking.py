@@ -175,3 +175,52 @@ def test_measurement_saturates_every_correction():
         after = bank.channels[0].state
         limit = top32 if ef > 0 else -top32 - 1
         assert after.J == limit and after.W == limit
+
+
+POLE_GAINS = {
+    (32768, 0.5): dict(gain_freq=57344, gain_rate=36864, gain_rate_shift=3, gain_jerk=128, gain_jerk_shift=3),
+    (32768, 0.9): dict(gain_freq=17760, gain_rate=14942, gain_rate_shift=0, gain_jerk=131, gain_jerk_shift=10),
+    (281250, 0.9): dict(gain_freq=17760, gain_rate=1741, gain_rate_shift=0, gain_jerk=244, gain_jerk_shift=14),
+    ((1 << 31) - 1, 0.0): dict(gain_freq=65535, gain_rate=12, gain_rate_shift=0, gain_jerk=128, gain_jerk_shift=16),
+}
+SETTLE_PERIODS = {0.0: (3, 3), 0.5: (8, 7), 0.9: (25, 62)}
+
+
+def step_residuals(period, gains, step, slope, windows):
+    """Residuals of noiseless measurements after a frequency step or a rate step at window 0."""
+    from ctr_model.tracking import correct, propagate
+    cfg = ChannelConfig(period=period, **gains)
+    state = Prediction(T=0, F=0, W=0, J=0)
+    residuals = []
+    for n in range(windows):
+        truth = step + slope * n
+        ef = truth - (state.F >> 16)
+        residuals.append(ef)
+        state = propagate(correct(state, 0, ef, cfg), period, 1 << 31)
+    return residuals
+
+
+def test_pole_placement_settles_steps_as_specified():
+    print("tracking: frequency and rate steps settle within the periods of the pole table")
+    for (period, pole), gains in POLE_GAINS.items():
+        settle_freq, settle_rate = SETTLE_PERIODS[pole]
+        size = 100_000
+        residuals = step_residuals(period, gains, size, 0, settle_freq + 60)
+        late = max(abs(value) for value in residuals[settle_freq:])
+        assert late < size / 16, (period, pole, "frequency", residuals[:settle_freq + 3])
+
+        # Keep the rate word below its limit, which a slope of P / 2 words per period reaches
+        slope = min(size, period // 8)
+        residuals = step_residuals(period, gains, 0, slope, settle_rate + 60)
+        late = max(abs(value) for value in residuals[settle_rate:])
+        assert late < slope / 4, (period, pole, "rate", residuals[:settle_rate + 3])
+
+
+def test_frequency_correction_saturates_at_the_range_end():
+    print("tracking: a frequency correction past the end of F's range leaves F at the limit")
+    from ctr_model.tracking import correct
+    cfg = ChannelConfig(gain_freq=65535)
+    top = (1 << 47) - 1
+    assert correct(Prediction(T=0, F=top - 10, W=0, J=0), 0, 1000, cfg).F == top
+    assert correct(Prediction(T=0, F=-top + 10, W=0, J=0), 0, -1000, cfg).F == -top - 1
+    assert correct(Prediction(T=0, F=top - 10, W=0, J=0), 0, -1000, cfg).F == top - 10 - 1000 * 65535
