@@ -371,6 +371,56 @@ records differ between builds.
      - Loss of lock after a fade and reacquisition
    * - ``cold_acquisition``
      - Cold acquisition of a single burst ending in tracking
+   * - ``combine_edge_rows``
+     - Combined peaks on rows 0 and 63 verified over the guard rows, both
+       channels handed off and tracking (default build only, because the
+       reduced build refuses two-burst jobs)
+   * - ``edge_rows_single_burst``
+     - Single-burst peaks on rows 0 and 63: hand-off and tracking in the
+       default build, edge results and no hand-off in the reduced build,
+       which has no guard rows
+   * - ``sched_cold_quota``
+     - Six cold channels of one client on a 16-buffer quota, whose jobs queue
+       for the engine behind each other
+   * - ``handoff_behind_engine_job``
+     - A hand-off whose job waited for the engine behind another job of its
+       client. In the default build it is still formed before its due time,
+       which decides its window, although the specification's bound for a
+       waiting job would allow the next one. In the reduced build it carries
+       the present time.
+   * - ``rate_gain_shift``
+     - Warm start 400 Hz and 300 Hz/s off the truth with the pole-0.5 gains
+   * - ``track_freq_step``, ``track_rate_step``
+     - A 60 Hz Doppler step and a 400 Hz/s rate step at the shortest period
+       with the pole-0.5 gains, at 66 dB-Hz
+   * - ``track_rate_limit``
+     - The largest gains drive the rate and jerk words to their limits,
+       which the records' Doppler rate shows without a wrap
+   * - ``track_low_cn0``
+     - 20 dB-Hz with a 15 dB-Hz lock threshold, so noise peaks bring large
+       residual frequencies, with the pole-0.9 gains
+
+Some predictor checks need more windows than a top-level run can take, so
+they run as reference model self-tests (``make test-model``) on the model's
+own predictor arithmetic, which the cases above tie to the design bit for
+bit:
+
+* the settling of a frequency step and a rate step within the periods of
+  the tracking chapter's pole table, for its four examples, at the shortest
+  period, at 281,250 samples and at the longest period of 2\ :sup:`31` - 1
+  samples,
+* the limits of *F* and *W* in propagation and of *F*, *W*, *J* and the rate
+  and jerk corrections in a measurement, on both sides,
+* the guard rows against the largest row shift of any bin inside the Doppler
+  limit over a 3 s span at 1.5 GHz, for every *R* from 64 to 256,
+* the hand-off window that the specification's bound would give to the
+  waiting job of ``handoff_behind_engine_job``, which differs from the one
+  that its due time gives.
+
+The step cases run 13 windows, which shows the step and the first periods
+after it. The residual after a step is below the per-burst noise at the
+shortest period, so the step's settling is checked in the self-tests, and
+the cases check the records bit for bit.
 
 Case files
 ~~~~~~~~~~
