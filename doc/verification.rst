@@ -418,8 +418,8 @@ bit:
   that its due time gives.
 
 The step cases run 13 windows, which shows the step and the first periods
-after it. The residual after a step is below the per-burst noise at the
-shortest period, so the step's settling is checked in the self-tests, and
+after it. The residual that a settled step leaves (a sixteenth of a frequency step)
+is below the per-burst noise, so the settling is checked in the self-tests, and
 the cases check the records bit for bit.
 
 Case files
