@@ -354,7 +354,12 @@ records differ between builds.
    * - ``phase_continuity``
      - Carrier phase continuity across bursts
    * - ``doppler_zero_crossing``
-     - Doppler through zero at closest approach
+     - Doppler through zero at closest approach at the pass's peak rate of
+       -419 Hz/s, over 30 ms (843,750 samples) at 90 dB-Hz, where the rms
+       per-burst Doppler error (1.3 Hz) is a ninth of the 12 Hz change. The
+       preparation fails unless the true Doppler, the NCO word of the
+       channel's windows and the measured Doppler of the records all change
+       sign, and the testbench compares the records bit for bit.
    * - ``retune_open_window``
      - Channels retuned while their windows are open
    * - ``edge_peak``

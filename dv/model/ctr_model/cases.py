@@ -309,6 +309,42 @@ def check_stream_end(model, samples):
                              f"too near the end of the stream")
 
 
+def check_crossing(case, model, sources, spec, log):
+    """The true Doppler, the window NCO word and the measured Doppler all change sign during the run."""
+    channel = spec["channel"]
+    records = [record for record in model.records if record.channel == channel and record.flags & 1]
+    if len(records) < 8:
+        raise CaseCheckFailed(f"channel {channel} has {len(records)} measured records, too few to show a crossing")
+    source = sources[spec["source"]]
+    times = np.array([record.toa / 64.0 / SAMPLE_RATE for record in records])
+    truth = np.asarray(source.trajectory.doppler(times), dtype=np.float64)
+    measured = np.array([signed32(record.doppler_mhz) / 1000.0 for record in records])
+    words = np.array([signed32(record.nco_freq) for record in records])
+    quarter = max(2, len(records) // 4)
+    error = float(np.sqrt(np.mean((measured - truth) ** 2)))
+    change = abs(float(truth[-1] - truth[0]))
+    log(f"case: crossing of channel {channel}: truth {truth[0]:+.2f} to {truth[-1]:+.2f} Hz, "
+        f"rms error {error:.2f} Hz, NCO word {int(words[0])} to {int(words[-1])}")
+    if np.sign(truth[0]) == np.sign(truth[-1]):
+        raise CaseCheckFailed("the true Doppler does not change sign during the run")
+    if np.sign(words[0]) == np.sign(words[-1]):
+        raise CaseCheckFailed("the NCO frequency word does not change sign during the run")
+    before, after = np.sign(measured[:quarter]), np.sign(measured[-quarter:])
+    if not (np.all(before == np.sign(truth[0])) and np.all(after == np.sign(truth[-1]))):
+        raise CaseCheckFailed("the measured Doppler does not change sign with the truth")
+    if error > spec.get("error_fraction", 0.25) * change:
+        raise CaseCheckFailed(f"rms Doppler error {error:.2f} Hz is not well below the change {change:.2f} Hz")
+
+
+def signed32(value):
+    value &= 0xFFFFFFFF
+    return value - (1 << 32) if value >> 31 else value
+
+
+class CaseCheckFailed(Exception):
+    pass
+
+
 def run_case(case, build="default", log=print):
     combine = build == "default"
     carrier_phase = build == "default"
@@ -330,6 +366,13 @@ def run_case(case, build="default", log=print):
                                      [(e["client"], e["burst"]) for e in case.get("bus_errors", [])])
     for index, event in model.ring_events:
         outcomes[index] = ring_outcomes.get(id(event), False)
+
+    # Checks of the records beside the bit-exact comparison
+    for spec in case.get("expect", []):
+        if spec["kind"] == "doppler_crossing":
+            check_crossing(case, model, sources, spec, log)
+        else:
+            raise ValueError(f"unknown check {spec['kind']}")
 
     # Acquisition register checks
     for report in model.reports:
@@ -379,6 +422,9 @@ def main(argv=None):
         result = run_case(case, args.build)
     except CaseHazard as hazard:
         print(f"case {args.case}: FAILED, the case is not predictable: {hazard}")
+        return 1
+    except CaseCheckFailed as failure:
+        print(f"case {args.case}: FAILED, the model's records miss what the case is for: {failure}")
         return 1
     write_outputs(result, args.out)
     heads = ", ".join(f"client {ring.client} HEAD {ring.head} DROPS {ring.drops}" for ring in result["rings"].rings)

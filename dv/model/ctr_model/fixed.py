@@ -894,6 +894,7 @@ class ChipModel:
         cfg = self.active[channel]
         record, plan = self.bank.process(result, close, cfg, self.management.owners[channel], pending)
         record.emit_time = close.close_time
+        record.nco_freq = close.nco_freq
         self.last_close[channel] = close.close_time
         self.records.append(record)
         self._unsettled_records()

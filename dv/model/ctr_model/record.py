@@ -27,6 +27,7 @@ class Record:
     close_time: int = 0
     emit_time: int = 0
     unsettled: bool = False
+    nco_freq: int = None
 
     def words(self):
         word0 = ((self.toa & ((1 << 54) - 1))

@@ -97,3 +97,13 @@ def test_waiting_job_keeps_its_due_time(monkeypatch):
     case["events"] = []
     late = run_case(case, log=lambda *args: None)["model"]
     assert [report.handoff_seq for report in late.reports if report.channel == 4][0] == seq + 1
+
+
+def test_crossing_check_fails_without_a_crossing():
+    print("cases: the crossing check stops a case whose Doppler keeps its sign")
+    from ctr_model.cases import CaseCheckFailed
+    case = load_case("track_warm")
+    source = case["sources"][0]["name"]
+    case["expect"] = [{"kind": "doppler_crossing", "channel": case["channels"][0]["channel"], "source": source}]
+    with pytest.raises(CaseCheckFailed):
+        run_case(case, log=lambda *args: None)
