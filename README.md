@@ -111,7 +111,7 @@ the customer's.
 | Target | Figure | Measured by |
 |---|---|---|
 | T1: Pd 0.9 at 1e-3 false alarms per map, four bursts combined at rates up to ±400 Hz/s, within 0.5 dB of the floating-point model | Met on the fixed-point model with a grid offset per snapshot: 40.31 dB-Hz against 40.27 dB-Hz, +0.03 dB (R = 256, 17 hypotheses, grid offsets uniform in 0 to R - 1, 400 noise maps for the threshold, 200 signal trials at each of 15 C/N0 points, paired draws; each Pd has a 95% interval of about ±0.04) | `make detection` |
-| T2: per-burst Doppler and timing RMS within 1.25 times the floating-point model's, 40 to 55 dB-Hz | Met on the fixed-point model: ratios 0.999 to 1.001 for timing and Doppler at 40, 45, 50 and 55 dB-Hz, 200 bursts each (196 detected at 40 dB-Hz) | `make accuracy` |
+| T2: per-burst Doppler and timing RMS within 1.25 times the floating-point model's, 40 to 55 dB-Hz | Met on the fixed-point model: ratios 0.999 to 1.001 for timing and Doppler at 40, 45, 50 and 55 dB-Hz, 200 bursts each (196 detected at 40 dB-Hz). Doppler RMS 1.04, 1.15, 1.08 and 0.99 times the Cramér-Rao bound, timing RMS 4.6, 3.2, 1.2 and 1.2 times its bound | `make accuracy` |
 | T3: each client's engine share within 5% of its weight over every 100 ms, no tracking window missed | Met on the scheduler RTL with behavioural engine, correlator and tracking models, one 100 ms window per weight set at R = 64: worst share error 0.04% (1:1:1:1), 0.22% (1:2:3:4), 0.13% (1:8:8:8) in the default build and 0.09%, 0.09%, 0.49% in the reduced build. Engine busy 100% (default) and 99.76% (reduced). The worst tracking window finished 51,220 cycles after its close, against a 65,536-cycle epoch. Not yet measured on the whole design over 100 ms (see known issues). | `make fairness` |
 | T4: four-burst, 17-hypothesis combine within 20 ms of the last burst | Job time 36,096 cycles (80.2 µs) at R = 64 from the engine's formula, asserted on every four-burst 17-hypothesis job of the engine's unit test. Not measured at the top level under load. | `make test` (`acq_engine`) |
 
@@ -193,16 +193,11 @@ built, with its reason.
   95 Hz at the shortest period). At the shortest period with the gains that
   remove a step in one period, the tracked rate is noisy at 50 dB-Hz
   (`case_rate_gain_shift`).
-- Per-burst Doppler from one burst is about 12 times the Cramér-Rao bound at
+- Per-burst timing from one burst is 4.6 times the Cramér-Rao bound at
   40 dB-Hz in both the fixed-point and floating-point models (`make
-  accuracy`), a property of the segment phase-difference estimator.
-- With an idle engine the hand-off due time never decides the hand-off
-  window, so no top-level case shows the due time deciding it. Under
-  contention the reference model still refuses a hand-off whose window
-  would differ between the due time and its bound.
-- `doppler_zero_crossing` moves the true Doppler by only about 5 Hz over
-  its span, so the sign changes in its records are measurement noise rather
-  than the crossing at peak rate.
+  accuracy`), a property of the interpolation on three magnitudes.
+- The reference model does not model searches over retained snapshot
+  sets, so no model case issues a retained-set command.
 - Deliberate test faults (`make mutants`, in CI): of the 30 in
   `dv/mutants/mutants.tsv`, M06 and M18 are waived and M09, M12, M15 and M21
   are proved equivalent, with their reasons in the table. M22 and M26 are
