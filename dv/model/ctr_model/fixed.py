@@ -482,6 +482,20 @@ class ChipModel:
         client = plan.client
         job = self.jobs.get(channel)
 
+        # An offer must not meet the report of a result of its client, which frees buffers and the channel
+        meets = []
+        for other in self.jobs.values():
+            if other.client != client or other.state not in ("running", "verifying"):
+                continue
+            if other.state == "running":
+                early, late = other.valid[0] // CYCLES_PER_SAMPLE, None
+            else:
+                early, late = other.formed[0] // CYCLES_PER_SAMPLE, other.report[1] // CYCLES_PER_SAMPLE
+            if time >= early - CLOSE_LEEWAY and (late is None or time <= late + CLOSE_LEEWAY):
+                meets.append(other.channel)
+        if channel in meets:
+            raise CaseHazard(f"offer of channel {channel} at {time} meets the acquisition report of its own job")
+
         # Drop a collection left from an older generation
         if job is not None and job.state == "collecting" and job.generation != plan.generation:
             if job.capture_open:
@@ -508,6 +522,9 @@ class ChipModel:
         buffers = None
         if free and held < self.management.slot_quota[client] and first_in_line:
             buffers = self._reserve(client, bursts)
+            if buffers is None and meets:
+                raise CaseHazard(f"offer of channel {channel} at {time} finds too few buffers while the "
+                                 f"acquisition report of channel {meets[0]} can free some")
         if buffers is None:
             self.skips[client] += 1
             if all(entry[0] != channel for entry in waiting):
