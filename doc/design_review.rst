@@ -33,8 +33,9 @@ First review
        channel completes jobs), ``sched_cold_quota`` (the same at the top
        level: six cold four-burst channels, ``BUF_IN_USE`` never above 16,
        every channel completes a job), ``window`` (whole-job grant and
-       refusal at the quota). The model case ``case_sched_cold_quota`` is
-       refused by the reference model and listed as a known failure.
+       refusal at the quota), ``case_sched_cold_quota`` (the same scenario
+       with every record and register read predicted by the reference
+       model's engine queue).
    * - DR-2
      - A channel lost lock after long tracking at 40 kHz. Its acquisition
        windows stayed on the first window's grid and missed the burst, so it

@@ -207,13 +207,6 @@ built, with its reason.
   proof cuts the datapath and bounds jobs at 8 cycles.
 - No top-level test wraps the 48-bit sample counter; `sample_count_carry`
   covers the 32-bit carry and the window unit test covers the wrap.
-- `case_sched_cold_quota` (both builds) fails in its preparation: the
-  reference model refuses the case, because six channels' jobs queue for the
-  engine behind each other and the model does not predict when a queued job
-  starts or when its hand-off forms. The directed test `sched_cold_quota`
-  runs the same scenario without records and passes. Listed in
-  `dv/tests/known_failures.txt`, and marked as an expected failure in the
-  model self-tests.
 - Coverage: `ctr_mult.sv` (76.6% of lines, 73.5% of branches),
   `ctr_ram_sp.sv` (85.7% of branches) and `ctr_top.sv` (80.0% of branches)
   are below 90% on their own, and the cover point `OfferQueueOverflow` is
