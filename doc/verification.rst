@@ -247,7 +247,7 @@ the same input sample.
    * - ``regs_limits``
      - ``FORMAT`` refuses fewer than ``MIN_OFFSETS`` offsets, ``PERIOD``
        refuses values below ``PERIOD_MIN``, and ``GAIN_RATE`` keeps its
-       shift field.
+       rate shift, jerk shift and jerk gain fields.
      - Register ranges
    * - ``sched_cold_quota``
      - Six cold channels of one client with four-burst jobs share a 16-buffer

@@ -542,11 +542,13 @@ task automatic test_regs_limits();
   u_apb.write(chan_addr(0, 9, CHAN_PERIOD), 32'hFFFF_FFFF);
   u_apb.read_expect(chan_addr(0, 9, CHAN_PERIOD), 32'hFFFF_FFFF);
 
-  note("rate gain shift");
+  note("rate gain shift, jerk gain and jerk shift");
   u_apb.write(chan_addr(0, 9, CHAN_GAIN_RATE), 32'h0007_1234);
   u_apb.read_expect(chan_addr(0, 9, CHAN_GAIN_RATE), 32'h0007_1234);
   u_apb.write(chan_addr(0, 9, CHAN_GAIN_RATE), 32'hFFF8_4321);
-  u_apb.read_expect(chan_addr(0, 9, CHAN_GAIN_RATE), 32'h0000_4321);
+  u_apb.read_expect(chan_addr(0, 9, CHAN_GAIN_RATE), 32'hFFF8_4321);
+  u_apb.write(chan_addr(0, 9, CHAN_GAIN_RATE), 32'h8353_3A5E);
+  u_apb.read_expect(chan_addr(0, 9, CHAN_GAIN_RATE), 32'h8353_3A5E);
 endtask
 
 // Tests of the other included files

@@ -168,7 +168,7 @@ package ctr_tb_pkg;
       32'h0004_1E00,
       32'h0000_4000,
       32'h0000_4000,
-      32'h0000_1000
+      32'h8050_1000
   };
 
   // Expected feature word of a build
