@@ -193,3 +193,20 @@ def test_guard_covers_the_search_at_the_worst_point():
         largest[decim] = worst
     assert (largest[64], largest[128], largest[256]) == (36, 18, 10)
     assert (guard_rows(64), guard_rows(128), guard_rows(256)) == (36, 19, 10)
+
+
+def test_deficit_round_robin_shares_by_weight():
+    print("acquisition: the engine queue's deficit round robin gives each client its weight's share")
+    from ctr_model.fixed import ChipModel
+    model = ChipModel(np.zeros(16, dtype=np.int64), np.zeros(16, dtype=np.int64))
+    model.management.weights = [1, 2, 3, 4]
+    present = {0, 1, 2, 3}
+    charge, cycles = (64 + 72) * 256, 36_096
+    served = [0] * 4
+    for _ in range(2000):
+        client, model.deficits = model._choose(present, model.deficits)
+        model.last_served = client
+        model.deficits[client] += charge - cycles - charge
+        served[client] += 1
+    shares = [count / sum(served) for count in served]
+    assert all(abs(share - weight / 10) < 0.01 for share, weight in zip(shares, (1, 2, 3, 4))), shares
