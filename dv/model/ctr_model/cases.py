@@ -259,7 +259,7 @@ def build_script(case, sources, combine):
             script.read(at, regs.channel_reg(event.get("client", 0), event["channel"], regs.CH_STATUS), user)
         elif kind == "read_acq":
             page = regs.client_page(event["client"])
-            for offset in [regs.ACQ_STATUS, regs.ACQ_HANDOFF_SEQ] + [f(k) for k in range(8)
+            for offset in [regs.ACQ_STATUS, regs.ACQ_HANDOFF_SEQ, regs.SET_RESULT] + [f(k) for k in range(8)
                                                                      for f in (regs.peak_pos, regs.peak_value)]:
                 script.read(at, page + offset, user)
         elif kind == "read":

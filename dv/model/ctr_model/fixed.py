@@ -263,6 +263,8 @@ class ChipModel:
             return value, 0xFFFFFFFF
         if offset == regs.ACQ_HANDOFF_SEQ:
             return (report.handoff_seq if report else 0), 0xFFFFFFFF
+        if offset == regs.SET_RESULT:
+            return 0, 0xFFFFFFFF
         for k in range(8):
             peak = report.peaks[k] if report and k < len(report.peaks) else None
             if offset == regs.peak_pos(k):
