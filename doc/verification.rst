@@ -381,9 +381,8 @@ records differ between builds.
        channels handed off and tracking (default build only, because the
        reduced build refuses two-burst jobs)
    * - ``edge_rows_single_burst``
-     - Single-burst peaks on rows 0 and 63: hand-off and tracking in the
-       default build, edge results and no hand-off in the reduced build,
-       which has no guard rows
+     - Single-burst peaks on rows 0 and 63 verified over the guard rows,
+       handed off and tracking, in both builds
    * - ``sched_cold_quota``
      - Six cold channels of one client on a 16-buffer quota, whose jobs queue
        for the engine behind each other

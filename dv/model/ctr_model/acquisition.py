@@ -264,10 +264,10 @@ def combined_peaks(cells, winner, excluded, guard_cells, ref_log2, threshold, li
 def engine_job(snapshots, first_times, preamble, preamble_len, decim, guard, carrier_hz, centre_freq,
                hypotheses, cfar_guard, cfar_ref_log2, cfar_threshold, combine=True, grid_offsets=None):
     """Peak list of one job. snapshots, first_times and grid_offsets are in burst order, the last burst last."""
-    if not combine:
-        return search(snapshots[-1][0], snapshots[-1][1], preamble, preamble_len, 0, cfar_guard, cfar_ref_log2,
-                      cfar_threshold)[0]
     guard = min(guard, 36)
+    if not combine:
+        return search(snapshots[-1][0], snapshots[-1][1], preamble, preamble_len, guard, cfar_guard, cfar_ref_log2,
+                      cfar_threshold)[0]
     decim = min(max(decim, 64), 256)
     maps = burst_maps(snapshots, preamble, preamble_len, guard)
     cells, winner, excluded = combined_map(maps, first_times, decim, guard, carrier_hz, centre_freq, hypotheses,

@@ -559,7 +559,7 @@ class ChipModel:
 
     def _capture(self, time, job, plan):
         decim = plan.decim
-        guard = guard_rows(decim) if self.combine else 0
+        guard = guard_rows(decim)
         start = plan.start
         if job.burst > 0 and job.last_start is not None and (start - job.last_start) & TIME_MASK > SECOND:
             job.burst = 0
@@ -681,8 +681,8 @@ class ChipModel:
         job = self.queues[client].pop(0)
         self.deficits = deficits
         self.last_served = client
-        guard = guard_rows(job.last_close.cfg.decim) if self.combine else 0
-        charge = (64 + 2 * guard) * 256 if self.combine else 64 * 256
+        guard = guard_rows(job.last_close.cfg.decim)
+        charge = (64 + 2 * guard) * 256
         job.cycles = job_cycles(guard, self.combine)
         job.correction = charge - job.cycles
         job.corrected = False
@@ -703,7 +703,7 @@ class ChipModel:
     def _engine(self, job):
         close = job.last_close
         cfg = self.active[job.channel]
-        guard = guard_rows(close.cfg.decim) if self.combine else 0
+        guard = guard_rows(close.cfg.decim)
         snapshots = []
         for burst in range(job.bursts):
             snap_i = np.zeros(392, dtype=np.int64)
@@ -745,7 +745,7 @@ class ChipModel:
         # Verify peaks in strength order
         close = job.last_close
         cfg = self.active[job.channel]
-        guard = guard_rows(close.cfg.decim) if self.combine else 0
+        guard = guard_rows(close.cfg.decim)
         found = None
         checks = 0
         for peak in job.peaks[:job.verify]:

@@ -121,7 +121,7 @@ def test_due_time_leaves_the_window_to_the_outstanding_one():
     smallest = None
     for combine in (True, False):
         for decim in range(64, 257, 8):
-            guard = guard_rows(decim) if combine else 0
+            guard = guard_rows(decim)
             for offsets in range(MIN_OFFSETS, 65, 6):
                 for period in (PERIOD_MIN, 50_000, 100_000):
                     # First window that settles after the snapshot's window, then the one after it
