@@ -668,7 +668,7 @@ class ChipModel:
                 if self._choose(present - {other}, self.deficits)[0] != client:
                     raise CaseHazard(f"capture jobs of clients {sorted(present)} reach the engine within the "
                                      f"timing of one dispatch, so the order depends on it")
-            for job in self.results:
+            for job in self.results + self.verifying + self.finished[-4:]:
                 if job.valid[1] + QUEUE_STEPS >= decision[0] and job.valid[0] - QUEUE_STEPS <= decision[1]:
                     sign = -1 if job.corrected else 1
                     shifted = list(self.deficits)
