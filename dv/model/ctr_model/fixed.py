@@ -27,6 +27,7 @@ VERIFY_CYCLES = 2056
 HANDOFF_TRACK_JOBS = 48
 HANDOFF_STEPS = 4
 REPORT_STEPS = 8
+NOW_SLACK = 2
 
 
 @dataclass
@@ -782,10 +783,10 @@ class ChipModel:
     def _handoff_time(self, job):
         """Hand-off times that the job can carry: its due time, or the present time once that has passed it."""
         due = job.due
-        if job.formed[1] < CYCLES_PER_SAMPLE * due:
+        if job.formed[1] // CYCLES_PER_SAMPLE + NOW_SLACK < due:
             return due, due
-        early = due if job.formed[0] < CYCLES_PER_SAMPLE * due else job.formed[0] // CYCLES_PER_SAMPLE - 2
-        return early, job.formed[1] // CYCLES_PER_SAMPLE + 2
+        early = job.formed[0] // CYCLES_PER_SAMPLE - NOW_SLACK
+        return (due if early <= due else early), job.formed[1] // CYCLES_PER_SAMPLE + NOW_SLACK
 
     def _handoff(self, job):
         self.verifying.remove(job)
