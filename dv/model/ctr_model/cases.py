@@ -50,7 +50,9 @@ def build_trajectory(spec, carrier_hz):
         return LinearTrajectory(
             carrier_hz, spec.get("doppler_hz", 0.0), spec.get("rate_hz_s", 0.0), spec.get("accel_hz_s2", 0.0),
             reference_time=spec.get("reference_sample", 0) / SAMPLE_RATE, delay_s=spec.get("delay_s", 0.0),
-            phase_cycles=spec.get("phase_cycles", 0.0), code_doppler=spec.get("code_doppler", True))
+            phase_cycles=spec.get("phase_cycles", 0.0), code_doppler=spec.get("code_doppler", True),
+            steps=[(step["sample"] / SAMPLE_RATE, step.get("doppler_hz", 0.0), step.get("rate_hz_s", 0.0))
+                   for step in spec.get("steps", [])])
     if kind == "orbit":
         receiver = Receiver(spec["latitude_deg"], spec["longitude_deg"], spec.get("height_m", 0.0),
                             spec.get("rotating", True))
@@ -126,7 +128,14 @@ class Script:
         return rendered
 
 
-def channel_config(case, spec, sources):
+def for_build(value, combine):
+    """A value given per build as {"default": ..., "reduced": ...}, or one value for both."""
+    if isinstance(value, dict):
+        return value["default" if combine else "reduced"]
+    return value
+
+
+def channel_config(case, spec, sources, combine=True):
     source = sources.get(spec.get("source"))
     cfg = regs.ChannelConfig()
     cfg.preamble = number(spec.get("preamble", source.preamble if source else 0))
@@ -138,7 +147,7 @@ def channel_config(case, spec, sources):
 
     # Predict the first burst after the channel can open a window
     if "start" in spec:
-        cfg.start = number(spec["start"])
+        cfg.start = number(for_build(spec["start"], combine))
         doppler, rate = spec.get("doppler_hz", 0.0), spec.get("rate_hz_s", 0.0)
     else:
         truth = source.truth(64)
@@ -163,6 +172,8 @@ def channel_config(case, spec, sources):
     cfg.gain_freq = gains.get("freq", 32768)
     cfg.gain_rate = gains.get("rate", min(65535, (1 << 34) // (256 * cfg.period)))
     cfg.gain_rate_shift = gains.get("rate_shift", 0)
+    cfg.gain_jerk = gains.get("jerk", 128)
+    cfg.gain_jerk_shift = gains.get("jerk_shift", 10)
     return cfg
 
 
@@ -217,7 +228,7 @@ def build_script(case, sources, combine):
             script.write(0, regs.client_page(ring["client"]) + regs.RING_CTRL, 1, user)
     for spec in case.get("channels", []):
         client, channel = spec.get("client", 0), spec["channel"]
-        cfg = channel_config(case, spec, sources)
+        cfg = channel_config(case, spec, sources, combine)
         check_config(cfg, combine, channel)
         for offset, value in cfg.register_values():
             script.write(0, regs.channel_reg(client, channel, offset), value, user)
@@ -248,7 +259,7 @@ def build_script(case, sources, combine):
             script.read(at, regs.channel_reg(event.get("client", 0), event["channel"], regs.CH_STATUS), user)
         elif kind == "read_acq":
             page = regs.client_page(event["client"])
-            for offset in [regs.ACQ_STATUS, regs.ACQ_HANDOFF_SEQ] + [f(k) for k in range(8)
+            for offset in [regs.ACQ_STATUS, regs.ACQ_HANDOFF_SEQ, regs.SET_RESULT] + [f(k) for k in range(8)
                                                                      for f in (regs.peak_pos, regs.peak_value)]:
                 script.read(at, page + offset, user)
         elif kind == "read":
@@ -298,6 +309,42 @@ def check_stream_end(model, samples):
                              f"too near the end of the stream")
 
 
+def check_crossing(case, model, sources, spec, log):
+    """The true Doppler, the window NCO word and the measured Doppler all change sign during the run."""
+    channel = spec["channel"]
+    records = [record for record in model.records if record.channel == channel and record.flags & 1]
+    if len(records) < 8:
+        raise CaseCheckFailed(f"channel {channel} has {len(records)} measured records, too few to show a crossing")
+    source = sources[spec["source"]]
+    times = np.array([record.toa / 64.0 / SAMPLE_RATE for record in records])
+    truth = np.asarray(source.trajectory.doppler(times), dtype=np.float64)
+    measured = np.array([signed32(record.doppler_mhz) / 1000.0 for record in records])
+    words = np.array([signed32(record.nco_freq) for record in records])
+    quarter = max(2, len(records) // 4)
+    error = float(np.sqrt(np.mean((measured - truth) ** 2)))
+    change = abs(float(truth[-1] - truth[0]))
+    log(f"case: crossing of channel {channel}: truth {truth[0]:+.2f} to {truth[-1]:+.2f} Hz, "
+        f"rms error {error:.2f} Hz, NCO word {int(words[0])} to {int(words[-1])}")
+    if np.sign(truth[0]) == np.sign(truth[-1]):
+        raise CaseCheckFailed("the true Doppler does not change sign during the run")
+    if np.sign(words[0]) == np.sign(words[-1]):
+        raise CaseCheckFailed("the NCO frequency word does not change sign during the run")
+    before, after = np.sign(measured[:quarter]), np.sign(measured[-quarter:])
+    if not (np.all(before == np.sign(truth[0])) and np.all(after == np.sign(truth[-1]))):
+        raise CaseCheckFailed("the measured Doppler does not change sign with the truth")
+    if error > spec.get("error_fraction", 0.25) * change:
+        raise CaseCheckFailed(f"rms Doppler error {error:.2f} Hz is not well below the change {change:.2f} Hz")
+
+
+def signed32(value):
+    value &= 0xFFFFFFFF
+    return value - (1 << 32) if value >> 31 else value
+
+
+class CaseCheckFailed(Exception):
+    pass
+
+
 def run_case(case, build="default", log=print):
     combine = build == "default"
     carrier_phase = build == "default"
@@ -319,6 +366,13 @@ def run_case(case, build="default", log=print):
                                      [(e["client"], e["burst"]) for e in case.get("bus_errors", [])])
     for index, event in model.ring_events:
         outcomes[index] = ring_outcomes.get(id(event), False)
+
+    # Checks of the records beside the bit-exact comparison
+    for spec in case.get("expect", []):
+        if spec["kind"] == "doppler_crossing":
+            check_crossing(case, model, sources, spec, log)
+        else:
+            raise ValueError(f"unknown check {spec['kind']}")
 
     # Acquisition register checks
     for report in model.reports:
@@ -368,6 +422,9 @@ def main(argv=None):
         result = run_case(case, args.build)
     except CaseHazard as hazard:
         print(f"case {args.case}: FAILED, the case is not predictable: {hazard}")
+        return 1
+    except CaseCheckFailed as failure:
+        print(f"case {args.case}: FAILED, the model's records miss what the case is for: {failure}")
         return 1
     write_outputs(result, args.out)
     heads = ", ".join(f"client {ring.client} HEAD {ring.head} DROPS {ring.drops}" for ring in result["rings"].rings)

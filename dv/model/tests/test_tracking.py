@@ -81,7 +81,7 @@ def test_start_below_the_lead_gives_a_miss_record():
 
 
 def test_rate_gain_shift_scales_the_exact_product():
-    print("tracking: the rate gain shift multiplies ef * gr before the right shifts")
+    print("tracking: the rate and jerk shifts apply to the exact products before the right shifts")
     from ctr_model.correlator import CORR_OK
     from ctr_model.tracking import TrackingBank
 
@@ -99,15 +99,18 @@ def test_rate_gain_shift_scales_the_exact_product():
         close_time = 120000
         nco_freq = nco_rate = nco_cycles = nco_phase = nco_sample_time = 0
 
-    for shift in (0, 4, 7):
+    for shift, jerk_shift in ((0, 0), (4, 10), (7, 31)):
         bank = TrackingBank()
         cfg = ChannelConfig(decim=64, offsets=16, period=40000, start=100000, gain_rate=0x8001,
-                            gain_rate_shift=shift, lock_threshold=0)
+                            gain_rate_shift=shift, gain_jerk=201, gain_jerk_shift=jerk_shift, lock_threshold=0)
         bank.enable(0, cfg, 0, True, 1000)
         before = bank.channels[0].state
         bank.process(Result(), Close(), cfg, 0, False)
         product = -3 * 0x8001 * (1 << shift)
-        assert bank.channels[0].state.J == before.J + (product >> 5)
+        after = bank.channels[0].state
+        assert after.J == before.J + ((-3 * 201 * 1024) >> jerk_shift)
+        # One propagation to the next window adds J to W
+        assert after.W - after.J == before.W + (product >> 2)
 
 
 def test_due_time_leaves_the_window_to_the_outstanding_one():
@@ -118,7 +121,7 @@ def test_due_time_leaves_the_window_to_the_outstanding_one():
     smallest = None
     for combine in (True, False):
         for decim in range(64, 257, 8):
-            guard = guard_rows(decim) if combine else 0
+            guard = guard_rows(decim)
             for offsets in range(MIN_OFFSETS, 65, 6):
                 for period in (PERIOD_MIN, 50_000, 100_000):
                     # First window that settles after the snapshot's window, then the one after it
@@ -129,3 +132,95 @@ def test_due_time_leaves_the_window_to_the_outstanding_one():
                     margin = start - (due + UPDATE_EPOCH + 20 * decim)
                     smallest = margin if smallest is None else min(smallest, margin)
     assert smallest > 10_000
+
+
+def test_propagation_saturates_frequency_and_rate():
+    print("tracking: F and W stop at the ends of their ranges instead of wrapping")
+    from ctr_model.tracking import Prediction, propagate
+    top48, top32 = (1 << 47) - 1, (1 << 31) - 1
+    state = propagate(Prediction(T=0, F=top48 - 5, W=top32 - 3, J=1000), 32768, 1 << 31)
+    assert (state.F, state.W) == (top48, top32)
+    state = propagate(Prediction(T=0, F=-top48, W=-top32, J=-1000), 32768, 1 << 31)
+    assert (state.F, state.W) == (-top48 - 1, -top32 - 1)
+    state = propagate(Prediction(T=0, F=5, W=top32, J=1000), 0, 1 << 31)
+    assert (state.F, state.W) == (5, top32)
+
+
+def test_measurement_saturates_every_correction():
+    print("tracking: the rate and jerk corrections and the corrected words are limited")
+    from ctr_model.correlator import CORR_OK
+    from ctr_model.tracking import TrackingBank
+
+    class Close:
+        channel = 0
+        client = 0
+        seq = 0
+        close_time = 120000
+        nco_freq = nco_rate = nco_cycles = nco_phase = nco_sample_time = 0
+
+    top32 = (1 << 31) - 1
+    for ef in (3_000_000, -3_000_000):
+        class Result:
+            status = CORR_OK
+            cn0 = 60 * 256
+            toa = 64 * 100000
+            resid_freq = ef
+            angle = 0
+
+        bank = TrackingBank()
+        cfg = ChannelConfig(decim=64, offsets=16, period=40000, start=100000, gain_rate=0xFFFF, gain_rate_shift=7,
+                            gain_jerk=255, gain_jerk_shift=0, gain_freq=0xFFFF, lock_threshold=0)
+        bank.enable(0, cfg, 0, True, 1000)
+        bank.process(Result(), Close(), cfg, 0, False)
+        after = bank.channels[0].state
+        limit = top32 if ef > 0 else -top32 - 1
+        assert after.J == limit and after.W == limit
+
+
+POLE_GAINS = {
+    (32768, 0.5): dict(gain_freq=57344, gain_rate=36864, gain_rate_shift=3, gain_jerk=128, gain_jerk_shift=3),
+    (32768, 0.9): dict(gain_freq=17760, gain_rate=14942, gain_rate_shift=0, gain_jerk=131, gain_jerk_shift=10),
+    (281250, 0.9): dict(gain_freq=17760, gain_rate=1741, gain_rate_shift=0, gain_jerk=244, gain_jerk_shift=14),
+    ((1 << 31) - 1, 0.0): dict(gain_freq=65535, gain_rate=12, gain_rate_shift=0, gain_jerk=128, gain_jerk_shift=16),
+}
+SETTLE_PERIODS = {0.0: (3, 3), 0.5: (8, 7), 0.9: (25, 62)}
+
+
+def step_residuals(period, gains, step, slope, windows):
+    """Residuals of noiseless measurements after a frequency step or a rate step at window 0."""
+    from ctr_model.tracking import correct, propagate
+    cfg = ChannelConfig(period=period, **gains)
+    state = Prediction(T=0, F=0, W=0, J=0)
+    residuals = []
+    for n in range(windows):
+        truth = step + slope * n
+        ef = truth - (state.F >> 16)
+        residuals.append(ef)
+        state = propagate(correct(state, 0, ef, cfg), period, 1 << 31)
+    return residuals
+
+
+def test_pole_placement_settles_steps_as_specified():
+    print("tracking: frequency and rate steps settle within the periods of the pole table")
+    for (period, pole), gains in POLE_GAINS.items():
+        settle_freq, settle_rate = SETTLE_PERIODS[pole]
+        size = 100_000
+        residuals = step_residuals(period, gains, size, 0, settle_freq + 60)
+        late = max(abs(value) for value in residuals[settle_freq:])
+        assert late < size / 16, (period, pole, "frequency", residuals[:settle_freq + 3])
+
+        # Keep the rate word below its limit, which a slope of P / 2 words per period reaches
+        slope = min(size, period // 8)
+        residuals = step_residuals(period, gains, 0, slope, settle_rate + 60)
+        late = max(abs(value) for value in residuals[settle_rate:])
+        assert late < slope / 4, (period, pole, "rate", residuals[:settle_rate + 3])
+
+
+def test_frequency_correction_saturates_at_the_range_end():
+    print("tracking: a frequency correction past the end of F's range leaves F at the limit")
+    from ctr_model.tracking import correct
+    cfg = ChannelConfig(gain_freq=65535)
+    top = (1 << 47) - 1
+    assert correct(Prediction(T=0, F=top - 10, W=0, J=0), 0, 1000, cfg).F == top
+    assert correct(Prediction(T=0, F=-top + 10, W=0, J=0), 0, -1000, cfg).F == -top - 1
+    assert correct(Prediction(T=0, F=top - 10, W=0, J=0), 0, -1000, cfg).F == top - 10 - 1000 * 65535
