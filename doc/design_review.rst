@@ -316,8 +316,9 @@ issue.
      - At periods below 262,144 samples the 16-bit rate gain could not remove
        a frequency error within one period.
      - Minor
-     - ``GAIN_RATE[18:16]`` shifts the rate and jerk corrections left by 0
-       to 7 bits, and ``PERIOD`` refuses values below 32,768.
+     - ``GAIN_RATE[18:16]`` shifts the rate correction left by 0 to 7
+       bits, the jerk has its own gain and shift in ``GAIN_RATE[31:19]``,
+       and ``PERIOD`` refuses values below 32,768.
      - ``track_rate_shift`` (period 32,768, step removed to below 1/16 from
        the fourth window), ``case_rate_gain_shift``, ``regs_limits``
    * - LR-8
@@ -350,25 +351,32 @@ issue.
    * - LR-11
      - Deliberate test faults M15, M22 and M26 survived their tests.
      - Minor
-     - M15 is proved equivalent. M22 and M26 are believed equivalent, but
-       their equivalence runs did not finish, so they stay open.
-     - ``make mutants``, ``dv/mutants/equivalent/M15.eqy``
+     - M15 and M26 are proved equivalent, M26 by a proof cut down to the
+       tracking bank's entry select. M22 stays open: the module alone sees
+       closes of slots it never opened, so no legal test and no proof of the
+       scheduler alone settles it.
+     - ``make mutants``, ``make mutant-proofs``
    * - LR-12
      - A combined peak on row 63, and in one noise draw on row 0, fails its
        verification as an edge result, so no hand-off follows and the
        channel can keep acquiring a satellite that sits at the edge.
      - Serious
-     - Not fixed. Verifying over the snapshot's guard rows would remove it.
-     - ``case_combine_edge_rows`` (records match the model, which shows the
-       same outcome)
+     - A peak is verified over 64 offsets centred on its row, using the
+       snapshot's guard rows, so rows 0 and 63 keep both neighbours. The
+       reduced build captures guard rows for this too.
+     - ``case_combine_edge_rows``, ``case_edge_rows_single_burst`` (rows 0 and 63
+       reach tracking, bit-exact, on both builds), ``acq_engine``,
+       ``sched_edge_rows``
    * - LR-13
      - With grid offsets the guard rows cover 2,176 instead of 2,304 input
        samples, so over a 3 s span bins near ±40 kHz can be partial below
        about 1.55 GHz.
      - Minor
-     - Not fixed. Guard rows of ceil(2,250 / *R* + 1/2) would restore the
-       coverage.
-     - doc/acquisition.rst (partial cells)
+     - The guard is the smallest *G* with 2 *G* *R* ≥ 4,500 + *R*, which
+       covers 40 kHz over 3 s at 1.5 GHz with grid offsets *R* - 1 apart for
+       every *R*, in the same 392-sample buffers.
+     - ``acq_engine`` (worst point of the guard at every *R*, from the
+       exact integer row shifts), ``make detection``
    * - LR-14
      - After a capture job's result, ``SET_RESULT`` read unknown bits,
        because the dispatcher latched the head of the client's unreset
@@ -395,3 +403,78 @@ issue.
      - The set stays in releasing until its last buffer is back, so it reads
        free in the cycle that ``BUF_IN_USE`` stops counting it.
      - ``sched_set_fences``
+
+Review of the measurement changes
+---------------------------------
+
+The per-burst frequency estimator, the predictor's limits and gains, the
+guard rows and edge verification, and the held scheduler abort changed the
+architecture, so their specification was reviewed in the same way by a
+reviewer who had no part in them and read no RTL. Every finding is minor.
+Those whose fix is not made are listed in the README's known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 22 8 34 30
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - MR-1
+     - At *R* = 256 the guard rows take 2,560 of the 4,096 samples between
+       a close and a snapshot's epoch. With 16 tracking windows closing just
+       before an acquiring window while a verification job runs, the
+       correlator is busy for 24,826 cycles and the offer reaches the
+       scheduler 16 samples after the epoch, so the capture is skipped. In
+       the reduced build, with one burst per job, a period that repeats this
+       alignment never captures.
+     - Minor
+     - Not fixed. The tracking bank would test settling on the start less
+       the guard, so a snapshot gets the whole epoch like a tracking update.
+     - Worked from the specification; no test
+   * - MR-2
+     - At enable the update epoch is the enable time plus 64 samples, but
+       the update leaves 74 + 73 *p* cycles after it, where *p* counts the
+       windows that cannot settle. From *p* = 55 the first settled window's
+       filters lack up to 1,104 samples of refill at *R* = 64 and the window
+       is not marked unsettled.
+     - Minor
+     - Not fixed. The epoch would advance with the pass count.
+     - Worked from the specification; no test
+   * - MR-3
+     - The gain table gave the noise of the corrected frequency estimate
+       as that of the prediction. The frequency carried to the next window
+       is noisier (4.4 σ at *p* = 0), which is what must stay inside the
+       correlator's range.
+     - Minor
+     - The specification names the corrected estimate and gives the noise
+       of the next window's frequency.
+     - doc/tracking.rst
+   * - MR-4
+     - ``GAIN_RATE`` described the jerk shift as a plain right shift of the
+       correction and omitted the fixed scaling, so a reader of the register
+       map alone would set it 2\ :sup:`10` wrong.
+     - Minor
+     - The register map gives both correction formulas.
+     - doc/interface.rst
+   * - MR-5
+     - A hand-off search of *n* passes holds the tracking result stream for
+       74 + 73 *n* cycles. A retained-set hand-off 0.3 s old at a period of
+       32,768 takes 256 passes, and with 24 windows closing together the
+       last result is taken after 4,629 samples, past the 4,096-sample
+       epoch, so its NCO update is late.
+     - Minor
+     - Not fixed. The hand-off window count would come from the bank's
+       divider, or the search would be capped.
+     - Worked from the specification; no test
+   * - MR-6
+     - A scheduler abort that met a tracking abort in the same cycle was
+       dropped and raised again only on the next sweep.
+     - Minor
+     - The abort is held per acquisition slot and sent in the next cycle
+       without a tracking abort, and dropped when the slot opens its next
+       window.
+     - Assertion ``HeldAbortServed`` (served within 40 cycles), top-level
+       tests

@@ -502,12 +502,15 @@ Offsets are from the channel window ``0x400 + 64 * n`` of the owner's page.
    * - ``0x3C``
      - ``GAIN_RATE``
      - RW
-     - [15:0] rate gain of the predictor; [18:16] rate gain shift, 0 to 7,
-       the number of bits by which the rate correction is shifted left, so
-       that short periods can remove a frequency error in one period;
-       [23:19] jerk gain shift, 0 to 31, the number of bits by which the jerk
-       correction is shifted right; [31:24] jerk gain. Reset ``0x80501000``
-       (rate gain 0x1000 with shift 0, jerk gain 128 with shift 10).
+     - [15:0] rate gain *g*\ :sub:`r` of the predictor; [18:16] rate gain
+       shift *k*, 0 to 7; [23:19] jerk gain shift *k*\ :sub:`j`, 0 to 31;
+       [31:24] jerk gain *g*\ :sub:`j`. With the measured frequency error
+       *e*\ :sub:`f`, the rate correction is
+       (*e*\ :sub:`f` *g*\ :sub:`r` 2\ :sup:`k`) >> 2 and the jerk
+       correction (*e*\ :sub:`f` *g*\ :sub:`j` 2\ :sup:`10`) >>
+       *k*\ :sub:`j`, each limited as the tracking chapter states. Reset
+       ``0x80501000`` (rate gain 0x1000 with shift 0, jerk gain 128 with
+       shift 10).
 
 Every channel register except ``CTRL`` and ``STATUS`` has a shadow and an
 active copy. A write goes to the shadow. The shadow becomes active at once

@@ -390,8 +390,12 @@ which the frequency moves by *D* per period, leaves every residual below
 *B*\ :sub:`L` is the loop's noise bandwidth and *T* = *P* / *fs* the period
 in seconds. For *p* of 0.8 and more, *B*\ :sub:`L` *T* is within 5 % of
 1 - *p*. With *σ* the standard deviation of ``resid_freq`` of one measurement,
-the predicted frequency has a noise of *c*\ :sub:`f` *σ* and the rate a noise
-of *c*\ :sub:`r` *σ* / *T*.
+the frequency estimate after the correction has a noise of *c*\ :sub:`f` *σ*
+and the rate a noise of *c*\ :sub:`r` *σ* / *T*. The frequency carried on to
+the next window is noisier, about 4.4, 1.5, 0.86, 0.49, 0.33 and 0.15 *σ* for
+*p* = 0, 0.5, 0.75, 0.9, 0.95 and 0.99 (a simulation of the placed loop), and
+it is this noise that must stay well inside the correlator's range of 1 / *N*
+cycle per decimated sample.
 
 To choose the gains for a period and a C/N0:
 
