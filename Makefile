@@ -136,7 +136,7 @@ coverage:
 	@echo 'coverage: Verilator on $(COVERAGE_LISTS), floor 90% of lines and branches'
 	$(PYTHON) dv/coverage/run_coverage.py --verilator $(VERILATOR) --out $(BUILD)/coverage \
 	  --jobs $(JOBS) --build-jobs $(COVERAGE_BUILD_JOBS) --only "$(ONLY)" \
-	  --extra-list dv/formal/ctr_props.f $(foreach list,$(COVERAGE_LISTS),'$(list)')
+	  $(foreach list,$(COVERAGE_LISTS),'$(list)')
 
 # Proofs of the ring, reservation and buffer pool properties
 formal:

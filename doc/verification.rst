@@ -66,10 +66,13 @@ pattern, on every build that the list gives them, type:
    make test-sim ONLY=ring_full
 
 Each run writes its log to ``build/test/NAME.BUILD/sim.log``. To run a test
-by hand, give the simulator the file lists ``rtl/ctr.f`` and
-``dv/tb/ctr_tb.f``, the top ``ctr_tb``, a seed, the parameters ``COMBINE_EN``
-and ``CARRIER_PHASE_EN`` when the build is not the default, and the plusargs
-below. ``tools/tools.mk`` holds the simulator command.
+by hand, give the simulator the file list ``dv/tests/top.f``, the top
+``ctr_tb``, a seed, the parameters ``COMBINE_EN`` and ``CARRIER_PHASE_EN``
+when the build is not the default, and the plusargs below.
+``tools/tools.mk`` holds the simulator command. ``dv/tests/top.f`` names
+the design, the testbench, the engine probe, the bound checkers of the proofs
+and the counter paths of ``sample_count_carry``, so every top-level test of
+a build compiles to the same image, which the runner builds once.
 
 .. list-table::
    :header-rows: 1
@@ -286,8 +289,7 @@ the same input sample.
        write, one event per wait and none with an empty ring.
      - Status event and clear in one cycle, every interrupt cause
 
-The tests marked with the engine probe add ``dv/tb/ctr_probe.f`` to their
-file lists. It binds ``ctr_acq_probe`` to every instance of
+Every top-level test compiles ``dv/tb/ctr_probe.f``. It binds ``ctr_acq_probe`` to every instance of
 ``ctr_acq_engine`` and logs the jobs and results on the engine's job and
 result ports, which the acquisition chapter specifies, with the sample count
 at the handshake. The probe names no other signal of the design.

@@ -66,33 +66,6 @@ def split_args(test, out):
 
 # Build
 
-def bound_files(extra_lists, design_files):
-    """Pick the bound checkers whose target module the build compiles."""
-    modules = set()
-    for path in design_files:
-        if os.path.exists(path):
-            with open(path, encoding="utf-8") as handle:
-                modules.update(re.findall(r"^\s*module\s+(\w+)", handle.read(), re.M))
-    files = []
-    checkers = {}
-    binds = []
-    for file_list in extra_lists:
-        for path in expand_list(file_list):
-            with open(path, encoding="utf-8") as handle:
-                text = handle.read()
-            targets = re.findall(r"^\s*bind\s+(\w+)\s+(\w+)", text, re.M)
-            if targets:
-                binds.append((path, targets))
-            for name in re.findall(r"^\s*module\s+(\w+)", text, re.M):
-                checkers[name] = path
-    for path, targets in binds:
-        wanted = [checker for target, checker in targets if target in modules]
-        if wanted:
-            files += [checkers[c] for c in wanted if checkers.get(c) and checkers[c] not in files]
-            files.append(path)
-    return files
-
-
 def build_command(args, test, build_args, obj):
     # Compile at -O1, because gcc at Verilator's default -Os spent over ten minutes on
     # single files of this design's generated C++ where -O1 took seconds
@@ -101,11 +74,8 @@ def build_command(args, test, build_args, obj):
                "--build-jobs", str(args.build_jobs), "-MAKEFLAGS", f"OPT_FAST={args.opt_fast}",
                "--top-module", test["top"], "--Mdir", obj, "-o", "sim"]
     command += BUILD_PARAMS[test["build"]]
-    design_files = []
     for file_list in test["lists"]:
         command += ["-f", file_list]
-        design_files += expand_list(file_list)
-    command += bound_files(args.extra_list, design_files)
     command += build_args
     return command
 
@@ -400,8 +370,6 @@ def main():
                         help="recorded seconds per test, to start the longest first")
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--rtl-list", default="rtl/ctr.f")
-    parser.add_argument("--extra-list", action="append", default=[],
-                        help="file list of bound checkers, each added where its target is built")
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
     parser.add_argument("--cover-points", default="dv/coverage/cover_points.txt")
     parser.add_argument("--known-misses", default="dv/coverage/known_misses.txt",

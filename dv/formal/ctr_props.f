@@ -1,8 +1,3 @@
-dv/formal/ctr_dma_ring_props.sv
-dv/formal/ctr_dma_props.sv
-dv/formal/ctr_correlator_props.sv
-dv/formal/ctr_bufpool_props.sv
-dv/formal/ctr_dma_ring_bind.sv
-dv/formal/ctr_dma_bind.sv
-dv/formal/ctr_correlator_bind.sv
-dv/formal/ctr_bufpool_bind.sv
+-f dv/formal/ctr_dma_check.f
+-f dv/formal/ctr_correlator_check.f
+-f dv/formal/ctr_bufpool_check.f

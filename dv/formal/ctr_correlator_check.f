@@ -1,0 +1,2 @@
+dv/formal/ctr_correlator_props.sv
+dv/formal/ctr_correlator_bind.sv
