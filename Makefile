@@ -75,7 +75,7 @@ test-model:
 # RECORD=1 keeps this run's times in dv/tests/durations.txt
 test-sim:
 	@echo "test: simulations"
-	$(PYTHON) dv/scripts/run_tests.py --sim "$(SIM_RUN) $(SIM_CACHE)" --out $(BUILD)/test \
+	$(PYTHON) dv/scripts/run_tests.py --sim "$(SIM_RUN)" --cache "$(SIM_CACHE)" --out $(BUILD)/test \
 	  --random-state "$(SIM_RANDOM_STATE)" --jobs $(JOBS) --only "$(ONLY)" \
 	  $(if $(RECORD),--record) $(TEST_LISTS)
 

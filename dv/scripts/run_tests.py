@@ -7,8 +7,8 @@ import re
 import shlex
 import subprocess
 import sys
+import threading
 import time
-from concurrent.futures import ThreadPoolExecutor, as_completed
 
 BUILD_PARAMS = {
     "default": ["-GCOMBINE_EN=1", "-GCARRIER_PHASE_EN=1"],
@@ -17,6 +17,7 @@ BUILD_PARAMS = {
 }
 
 SUMMARY = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed")
+COMPILE_PREFIXES = ("+incdir+", "+define+", "-G", "-D")
 
 
 def read_list(path):
@@ -93,7 +94,13 @@ def longest_first(tests, durations):
 RANDOM_STATE = ""
 
 
-def run_one(test, sim, out_root, cwd=None):
+def image_key(test):
+    """Tests with the same sources and compile options share one simulator image."""
+    compile_args = [arg for arg in test["args"] if arg.startswith(COMPILE_PREFIXES)]
+    return "|".join([test["top"], test["build"], test["random"], *test["lists"], *compile_args])
+
+
+def run_one(test, sim, out_root, cwd=None, cache=""):
     out = os.path.join(out_root, test["name"])
     os.makedirs(out, exist_ok=True)
     log_path = os.path.join(out, "sim.log")
@@ -107,7 +114,7 @@ def run_one(test, sim, out_root, cwd=None):
                                     timeout=test["timeout"], check=False, cwd=cwd)
             if result.returncode != 0:
                 return test, False, f"preparation failed ({result.returncode})", time.time() - start
-        command = shlex.split(sim)
+        command = shlex.split(sim) + shlex.split(cache)
         for file_list in test["lists"]:
             command += ["-f", file_list]
         command += ["--top", test["top"], "--seed", test["seed"]]
@@ -141,6 +148,82 @@ def run_one(test, sim, out_root, cwd=None):
     return test, True, f"{passed_count} checks passed", time.time() - start
 
 
+def run_all(tests, sim, out, jobs, cache, report):
+    """Run the tests, longest first, on jobs workers that each keep a simulator cache.
+
+    Two runs that share a cache spoil each other's linked code and rebuild it,
+    so every worker has a cache folder of its own. The shortest test of each
+    image runs first, in a folder of the image's own, and the others wait for
+    it, so the image is compiled once and hard-linked into the workers'
+    folders (a run touches an image but never rewrites it). A worker takes
+    the longest waiting test of an image it holds, if there is one."""
+    pending = list(tests)
+    leads = {}
+    for test in sorted(tests, key=lambda t: DURATIONS.get(t["name"], 0.0)):
+        test["key"] = image_key(test)
+        leads.setdefault(test["key"], test)
+    number = {key: index for index, key in enumerate(leads)}
+    ready = set() if cache else set(leads)
+    home = {}
+    lock = threading.Condition()
+
+    def folder(name):
+        path = shlex.split(cache.format(worker=name))[-1]
+        os.makedirs(path, exist_ok=True)
+        return path
+
+    def take(held):
+        for test in pending:
+            if cache and leads[test["key"]] is test:
+                return test
+        for test in pending:
+            if test["key"] in ready and test["key"] in held:
+                return test
+        return next((t for t in pending if t["key"] in ready), None)
+
+    def work(worker):
+        held = set()
+        while True:
+            with lock:
+                test = None
+                while pending and test is None:
+                    test = take(held)
+                    if test is None:
+                        lock.wait()
+                if test is None:
+                    return
+                pending.remove(test)
+                if leads[test["key"]] is test:
+                    home[test["key"]] = worker
+            option = ""
+            if cache:
+                first = f"image{number[test['key']]}"
+                name = first if home.get(test["key"]) == worker else f"w{worker}"
+                own, source = folder(name), folder(first)
+                for image in os.listdir(source):
+                    if image.endswith(".image") and not os.path.exists(os.path.join(own, image)):
+                        os.link(os.path.join(source, image), os.path.join(own, image))
+                option = cache.format(worker=name)
+            try:
+                result = run_one(test, sim, out, cache=option)
+            except Exception as error:  # pylint: disable=broad-except
+                result = (test, False, f"runner error: {error}", 0.0)
+            with lock:
+                report(*result)
+                held.add(test["key"])
+                ready.add(test["key"])
+                lock.notify_all()
+
+    threads = [threading.Thread(target=work, args=(n,)) for n in range(jobs)]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
+
+
+DURATIONS = {}
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("lists", nargs="+")
@@ -153,6 +236,8 @@ def main():
                         help="recorded seconds per test, to start the longest first")
     parser.add_argument("--record", action="store_true",
                         help="merge this run's times into the durations file")
+    parser.add_argument("--cache", default="",
+                        help="simulator cache option, {worker} replaced by a folder name")
     parser.add_argument("--random-state", default="",
                         help="simulator options for a random initial state, {seed} replaced")
     args = parser.parse_args()
@@ -166,6 +251,7 @@ def main():
         tests = [t for t in tests if re.search(args.only, t["name"])]
     known = read_known(args.known)
     durations = read_durations(args.durations)
+    DURATIONS.update(durations)
     tests = longest_first(tests, durations)
     unrecorded = sum(1 for t in tests if t["name"] not in durations)
     print(f"running {len(tests)} tests on {args.jobs} jobs, longest first "
@@ -174,26 +260,29 @@ def main():
     passed = failed = known_failed = 0
     unexpected = []
     measured = {}
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, t, args.sim, args.out) for t in tests]
-        for done, future in enumerate(as_completed(futures), 1):
-            test, ok, detail, seconds = future.result()
-            name = test["name"]
-            progress = f"[{done}/{len(tests)}]"
-            if ok:
-                passed += 1
-                measured[name] = seconds
-                note = " (listed as known failure, now passes)" if name in known else ""
-                print(f"{progress} PASS {name} {detail} {seconds:.0f}s{note}", flush=True)
-            elif name in known:
-                known_failed += 1
-                measured[name] = seconds
-                print(f"{progress} KNOWN {name} {detail} {seconds:.0f}s: {known[name]}", flush=True)
-            else:
-                failed += 1
-                unexpected.append(name)
-                print(f"{progress} FAIL {name} {detail} {seconds:.0f}s, log "
-                      f"{args.out}/{name}/sim.log", flush=True)
+    done = 0
+
+    def report(test, ok, detail, seconds):
+        nonlocal passed, failed, known_failed, done
+        done += 1
+        name = test["name"]
+        progress = f"[{done}/{len(tests)}]"
+        if ok:
+            passed += 1
+            measured[name] = seconds
+            note = " (listed as known failure, now passes)" if name in known else ""
+            print(f"{progress} PASS {name} {detail} {seconds:.0f}s{note}", flush=True)
+        elif name in known:
+            known_failed += 1
+            measured[name] = seconds
+            print(f"{progress} KNOWN {name} {detail} {seconds:.0f}s: {known[name]}", flush=True)
+        else:
+            failed += 1
+            unexpected.append(name)
+            print(f"{progress} FAIL {name} {detail} {seconds:.0f}s, log "
+                  f"{args.out}/{name}/sim.log", flush=True)
+
+    run_all(tests, args.sim, args.out, args.jobs, args.cache, report)
 
     # Keep the times of tests that ran to the end beside the logs, and in the recorded list if asked
     os.makedirs(args.out, exist_ok=True)
