@@ -4,8 +4,8 @@
 # One simulation thread a run: parallel runs of the test list use the cores,
 # and a lone top-level run was faster single-threaded too
 SIM_RUN ?= poppy sim --threads 1
-# Compiled images kept between runs, so the tests of one build compile it once
-SIM_CACHE ?= --cache $(abspath $(BUILD))/sim-cache
+# Compiled images kept between runs, a folder for each runner worker
+SIM_CACHE ?= --cache $(abspath $(BUILD))/sim-cache/{worker}
 SIM_RANDOM_STATE ?= --two-state=random:{seed} --two-state-module {module}
 
 # Whole-design read for latches, loops, undriven and multiply driven nets
