@@ -19,7 +19,8 @@ PARAMS_reduced := COMBINE_EN=0 CARRIER_PHASE_EN=0
 TEST_LISTS := dv/tests/unit.txt dv/tests/tests.txt
 ONLY ?=
 
-.PHONY: all ci lint elab test test-model test-sim accuracy detection fairness load load-verilator mutants coverage formal clean \
+.PHONY: all ci lint elab test test-model test-sim accuracy detection fairness load load-verilator mutants \
+	mutant-proofs coverage formal clean \
 	lint-format $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -27,7 +28,7 @@ all: lint elab test
 # Run the short steps side by side, then each simulation step on every job
 FORMAL_JOBS ?= $(JOBS)
 ci:
-	$(MAKE) --no-print-directory -j$(JOBS) lint elab test-model formal FORMAL_JOBS=4
+	$(MAKE) --no-print-directory -j$(JOBS) lint elab test-model formal mutant-proofs FORMAL_JOBS=4
 	$(MAKE) --no-print-directory test-sim
 	$(MAKE) --no-print-directory coverage
 	$(MAKE) --no-print-directory mutants
@@ -124,6 +125,10 @@ load-verilator:
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --sim "$(SIM_RUN)" --out $(BUILD)/mutants \
 	  --random-state "$(SIM_RANDOM_STATE)" --jobs $(JOBS) dv/mutants/mutants.tsv
+
+# Equivalence proofs of the faults that no test can catch
+mutant-proofs:
+	$(PYTHON) dv/mutants/equivalent/run_eqy.py --out $(BUILD)/eqy --jobs 2
 
 # Line and branch coverage of the unit and top-level simulations, with the cover points
 # The model cases run six to ten times slower with coverage than in the

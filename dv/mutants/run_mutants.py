@@ -23,6 +23,23 @@ def read_table(path):
     return rows
 
 
+def apply_fault(row, target):
+    """Replace the row's statement, at its line or, if it moved, at its one exact match."""
+    with open(target, encoding="utf-8") as handle:
+        lines = handle.readlines()
+    number = int(row["line"]) - 1
+    if number >= len(lines) or lines[number].strip() != row["old"]:
+        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return False
+        number = matches[0]
+    indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
+    lines[number] = indent + row["new"] + "\n"
+    with open(target, "w", encoding="utf-8") as handle:
+        handle.writelines(lines)
+    return True
+
+
 def run_mutant(row, tests, sim, out_root):
     work = os.path.abspath(os.path.join(out_root, row["id"]))
     shutil.rmtree(work, ignore_errors=True)
@@ -30,20 +47,8 @@ def run_mutant(row, tests, sim, out_root):
     for folder in ("rtl", "dv"):
         shutil.copytree(folder, os.path.join(work, folder),
                         ignore=shutil.ignore_patterns("__pycache__"))
-    target = os.path.join(work, row["file"])
-    with open(target, encoding="utf-8") as handle:
-        lines = handle.readlines()
-    number = int(row["line"]) - 1
-    if number >= len(lines) or lines[number].strip() != row["old"]:
-        # The line may have moved: take the one exact match left in the file
-        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
-            return row, "gone", "line no longer found once in the file"
-        number = matches[0]
-    indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
-    lines[number] = indent + row["new"] + "\n"
-    with open(target, "w", encoding="utf-8") as handle:
-        handle.writelines(lines)
+    if not apply_fault(row, os.path.join(work, row["file"])):
+        return row, "gone", "line no longer found once in the file"
     matching = [t for t in tests if t["name"] == row["test"]]
     if not matching:
         return row, "error", f"no test named {row['test']}"

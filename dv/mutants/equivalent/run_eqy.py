@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Prove surviving faults equivalent to the design with eqy."""
+"""Prove surviving faults equivalent to the design, with eqy or a Yosys equivalence script."""
 
 import argparse
 import glob
@@ -19,37 +19,30 @@ def prepare(row, work):
     os.makedirs(work)
     shutil.copytree("rtl", os.path.join(work, "gold"))
     shutil.copytree("rtl", os.path.join(work, "gate"))
-    target = os.path.join(work, "gate", os.path.relpath(row["file"], "rtl"))
-    with open(target, encoding="utf-8") as handle:
-        lines = handle.readlines()
-    number = int(row["line"]) - 1
-    if number >= len(lines) or lines[number].strip() != row["old"]:
-        return False
-    indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
-    lines[number] = indent + row["new"] + "\n"
-    with open(target, "w", encoding="utf-8") as handle:
-        handle.writelines(lines)
-    return True
+    return run_mutants.apply_fault(row, os.path.join(work, "gate",
+                                                     os.path.relpath(row["file"], "rtl")))
 
 
 def prove(script, row, out, jobs, timeout):
     work = os.path.abspath(os.path.join(out, row["id"]))
     if not prepare(row, work):
-        return False, "line no longer matches the table"
+        return False, "statement no longer found once in the file"
     command = ["eqy", "-f", "-j", str(jobs), "-d", "proof", script]
+    if script.endswith(".ys"):
+        command = ["yosys", "-q", "-l", "yosys.log", "-s", script]
     try:
         result = subprocess.run(command, cwd=work, stdout=subprocess.PIPE,
                                 stderr=subprocess.STDOUT, text=True, timeout=timeout,
                                 check=False)
     except FileNotFoundError:
-        return False, "eqy not found"
+        return False, f"{command[0]} not found"
     except subprocess.TimeoutExpired:
         return False, f"no answer within {timeout} s"
     with open(os.path.join(work, "eqy.log"), "w", encoding="utf-8") as log:
         log.write(result.stdout)
-    if result.returncode == 0 and "DONE (PASS" in result.stdout:
+    if result.returncode == 0 and ("DONE (PASS" in result.stdout or script.endswith(".ys")):
         return True, "proved equivalent"
-    return False, f"eqy exit {result.returncode}, log {work}/eqy.log"
+    return False, f"{command[0]} exit {result.returncode}, log {work}/eqy.log"
 
 
 def main():
@@ -61,8 +54,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=1800)
     args = parser.parse_args()
 
-    scripts = {os.path.splitext(os.path.basename(path))[0]: os.path.abspath(path)
-               for path in glob.glob(os.path.join(HERE, "*.eqy"))}
+    paths = glob.glob(os.path.join(HERE, "*.eqy")) + glob.glob(os.path.join(HERE, "*.ys"))
+    scripts = {os.path.splitext(os.path.basename(path))[0]: os.path.abspath(path) for path in paths}
     ids = args.ids or sorted(scripts)
     rows = {row["id"]: row for row in run_mutants.read_table(args.table)}
 
