@@ -56,8 +56,9 @@ def main():
 
     paths = glob.glob(os.path.join(HERE, "*.eqy")) + glob.glob(os.path.join(HERE, "*.ys"))
     scripts = {os.path.splitext(os.path.basename(path))[0]: os.path.abspath(path) for path in paths}
-    ids = args.ids or sorted(scripts)
     rows = {row["id"]: row for row in run_mutants.read_table(args.table)}
+    claimed = [i for i, row in rows.items() if row.get("verdict", "").startswith("equivalent")]
+    ids = args.ids or sorted(set(scripts) | set(claimed))
 
     passed = failed = 0
     for fault in ids:
