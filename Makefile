@@ -110,13 +110,17 @@ load:
 	  --windows $(LOAD_WINDOWS) --window-samples $(LOAD_WINDOW_SAMPLES) $(LOAD_WEIGHTS)
 
 # The same run compiled by Verilator, one weight set at a time on
-# LOAD_THREADS threads, for when the simulator is too slow for 100 ms windows
+# LOAD_THREADS threads, for when the simulator is too slow for 100 ms windows.
+# The build is the coverage runner's (dv/scripts/verilate.py): Verilator
+# inlines every testbench task at each call, so the test sequence of ctr_tb
+# becomes one coroutine of about 208,000 lines (16 MB of C++), which is
+# compiled at -O0 and the rest at -O1. tools/README.rst gives the figures.
 LOAD_THREADS ?= 3
 load-verilator:
 	@mkdir -p $(BUILD)/load
-	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	  --threads $(LOAD_THREADS) --build-jobs $(LOAD_THREADS) --top-module ctr_tb \
-	  -Mdir $(BUILD)/load/obj -f rtl/ctr.f -f dv/tb/ctr_tb.f -f dv/tb/ctr_probe.f dv/tb/ctr_tb.vlt
+	$(PYTHON) dv/scripts/verilate.py --verilator $(VERILATOR) --top ctr_tb --mdir $(BUILD)/load/obj \
+	  --jobs $(LOAD_THREADS) -- --assert -Wno-fatal -Wno-lint -Wno-style --threads $(LOAD_THREADS) \
+	  -f rtl/ctr.f -f dv/tb/ctr_tb.f -f dv/tb/ctr_probe.f dv/tb/ctr_tb.vlt
 	$(PYTHON) dv/scripts/run_load.py --binary $(BUILD)/load/obj/Vctr_tb --parallel 1 \
 	  --out $(BUILD)/load --windows $(LOAD_WINDOWS) --window-samples $(LOAD_WINDOW_SAMPLES) \
 	  $(LOAD_WEIGHTS)

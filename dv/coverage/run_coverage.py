@@ -16,6 +16,7 @@ from concurrent.futures import ThreadPoolExecutor
 sys.dont_write_bytecode = True
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "scripts"))
 from run_tests import BUILD_PARAMS, SUMMARY, read_durations, read_list  # noqa: E402 pylint: disable=wrong-import-position
+import verilate  # noqa: E402 pylint: disable=wrong-import-position
 
 COMPILE_PREFIXES = ("+incdir+", "+define+", "-G", "-D")
 ERROR_LINE = re.compile(r"%Error|Assertion failed")
@@ -67,11 +68,8 @@ def split_args(test, out):
 # Build
 
 def build_command(args, test, build_args, obj):
-    # Compile at -O1, because gcc at Verilator's default -Os spent over ten minutes on
-    # single files of this design's generated C++ where -O1 took seconds
-    command = [args.verilator, "--binary", "--timing", "--assert",
+    command = [args.verilator, "--main", "--exe", "--timing", "--assert",
                "--coverage-line", "--coverage-user", "-Wno-fatal",
-               "--build-jobs", str(args.build_jobs), "-MAKEFLAGS", f"OPT_FAST={args.opt_fast}",
                "--top-module", test["top"], "--Mdir", obj, "-o", "sim"]
     command += BUILD_PARAMS[test["build"]]
     for file_list in test["lists"]:
@@ -117,11 +115,11 @@ def build_one(args, key, test, build_args):
     if os.path.exists(stamp):
         os.remove(stamp)
     with open(os.path.join(obj, "build.log"), "w", encoding="utf-8") as handle:
-        handle.write("$ " + shlex.join(command) + "\n")
-        handle.flush()
-        result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, check=False,
-                                timeout=args.build_timeout)
-    ok = result.returncode == 0 and os.path.exists(binary)
+        # Compile at -O1, because gcc at Verilator's default -Os spent over ten minutes on
+        # single files of this design's generated C++ where -O1 took seconds
+        built = verilate.build(command, obj, test["top"], args.build_jobs, args.opt_fast,
+                               log=handle)
+    ok = built and os.path.exists(binary)
     if ok:
         with open(stamp, "w", encoding="utf-8") as handle:
             handle.write(shlex.join(command))
@@ -364,7 +362,6 @@ def main():
     parser.add_argument("--build-jobs", type=int, default=2)
     parser.add_argument("--opt-fast", default="-O1",
                         help="C++ optimization of the model's fast code")
-    parser.add_argument("--build-timeout", type=int, default=3600)
     parser.add_argument("--only", default="")
     parser.add_argument("--durations", default="dv/tests/durations.txt",
                         help="recorded seconds per test, to start the longest first")

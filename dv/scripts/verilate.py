@@ -1,0 +1,56 @@
+#!/usr/bin/env python3
+"""Verilate a testbench and compile it, the largest generated files unoptimized."""
+
+import argparse
+import os
+import subprocess
+import sys
+import time
+
+
+def build(command, obj, top, jobs, opt_fast="-O1", plain_mb=4.0, log=sys.stdout):
+    """Run Verilator's command without its build step, then make; True when the binary is made."""
+    start = time.time()
+    log.write("$ " + " ".join(command) + "\n")
+    log.flush()
+    if subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, check=False).returncode:
+        return False
+    log.write(f"verilate: C++ generated in {time.time() - start:.0f}s\n")
+
+    # Compile the largest fast-path files at -O0, because gcc spends minutes on each
+    plain = [name[:-4] + ".o" for name in sorted(os.listdir(obj))
+             if name.endswith(".cpp") and "__Slow" not in name
+             and os.path.getsize(os.path.join(obj, name)) > plain_mb * 1e6]
+    with open(os.path.join(obj, "plain.mk"), "w", encoding="utf-8") as handle:
+        handle.write(f"include V{top}.mk\n")
+        for target in plain:
+            handle.write(f"{target}: override OPT_FAST := -O0\n")
+    log.write(f"verilate: {len(plain)} files over {plain_mb:g} MB compile at -O0: "
+              f"{' '.join(plain)}\n")
+    log.flush()
+    make = ["make", "-C", obj, "-f", "plain.mk", f"-j{jobs}", f"OPT_FAST={opt_fast}"]
+    if subprocess.run(make, stdout=log, stderr=subprocess.STDOUT, check=False).returncode:
+        return False
+    log.write(f"verilate: built in {time.time() - start:.0f}s\n")
+    return True
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--top", required=True)
+    parser.add_argument("--mdir", required=True)
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--opt-fast", default="-O1")
+    parser.add_argument("--verilator", default="verilator")
+    parser.add_argument("options", nargs=argparse.REMAINDER,
+                        help="Verilator's options after --, without --binary or --build")
+    args = parser.parse_args()
+    options = [o for o in args.options if o != "--"]
+    command = [args.verilator, "--main", "--exe", "--timing", "--top-module", args.top,
+               "--Mdir", args.mdir] + options
+    os.makedirs(args.mdir, exist_ok=True)
+    return 0 if build(command, args.mdir, args.top, args.jobs, args.opt_fast) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
