@@ -136,9 +136,10 @@ mutant-proofs:
 
 # Line and branch coverage of the unit and top-level simulations, with the cover points
 # The model cases run six to ten times slower with coverage than in the
-# simulator, so CI takes the directed top-level tests and two model cases.
-# COVERAGE_TOP=. runs every top-level test.
-COVERAGE_TOP ?= ^(regs_reset|regs_access|regs_limits|first_cycle|pps_latch|irq_set_clear|irq_threshold|sample_count_carry|quota_in_use|case_track_warm|case_cold_acquisition)\.
+# simulator, so CI takes the short directed top-level tests, two model cases
+# on both builds and case_retune_open_window, whose disabled channel takes
+# the tracking abort of ctr_top. COVERAGE_TOP=. runs every top-level test.
+COVERAGE_TOP ?= ^((regs_reset|regs_access|regs_limits|first_cycle|pps_latch|irq_set_clear|irq_threshold|sample_count_carry|quota_in_use|case_track_warm|case_cold_acquisition)\.|case_retune_open_window\.default$$)
 COVERAGE_LISTS ?= dv/tests/unit.txt dv/tests/tests.txt:$(COVERAGE_TOP)
 COVERAGE_BUILD_JOBS ?= 2
 coverage:
