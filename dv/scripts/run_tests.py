@@ -2,6 +2,7 @@
 """Run the simulation tests listed in a test list, in parallel."""
 
 import argparse
+import hashlib
 import os
 import re
 import shlex
@@ -162,7 +163,7 @@ def run_all(tests, sim, out, jobs, cache, report):
     for test in sorted(tests, key=lambda t: DURATIONS.get(t["name"], 0.0)):
         test["key"] = image_key(test)
         leads.setdefault(test["key"], test)
-    number = {key: index for index, key in enumerate(leads)}
+    number = {key: hashlib.sha1(key.encode()).hexdigest()[:12] for key in leads}
     ready = set() if cache else set(leads)
     home = {}
     lock = threading.Condition()
@@ -197,7 +198,7 @@ def run_all(tests, sim, out, jobs, cache, report):
                     home[test["key"]] = worker
             option = ""
             if cache:
-                first = f"image{number[test['key']]}"
+                first = f"image-{number[test['key']]}"
                 name = first if home.get(test["key"]) == worker else f"w{worker}"
                 own, source = folder(name), folder(first)
                 for image in os.listdir(source):
