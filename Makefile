@@ -25,11 +25,12 @@ ONLY ?=
 
 all: lint elab test
 
-# Run the short steps side by side, then each simulation step on every job
+# Run the short steps side by side, then each simulation step on every job,
+# the simulations beside the mutant proofs
 FORMAL_JOBS ?= $(JOBS)
 ci:
-	$(MAKE) --no-print-directory -j$(JOBS) lint elab test-model formal mutant-proofs FORMAL_JOBS=4
-	$(MAKE) --no-print-directory test-sim
+	$(MAKE) --no-print-directory -j$(JOBS) lint elab test-model formal FORMAL_JOBS=4
+	$(MAKE) --no-print-directory -j2 test-sim mutant-proofs
 	$(MAKE) --no-print-directory coverage
 	$(MAKE) --no-print-directory mutants
 
@@ -130,9 +131,13 @@ mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --sim "$(SIM_RUN)" --out $(BUILD)/mutants \
 	  --random-state "$(SIM_RANDOM_STATE)" --jobs $(JOBS) dv/mutants/mutants.tsv
 
-# Equivalence proofs of the faults that no test can catch
+# Equivalence proofs of the faults that no test can catch, beside the
+# simulations in CI. The proof of M12 had not finished after 30 minutes on
+# 2 jobs at a load average of 45 on 8 cores.
+MUTANT_PROOF_JOBS ?= 2
 mutant-proofs:
-	$(PYTHON) dv/mutants/equivalent/run_eqy.py --out $(BUILD)/eqy --jobs 2
+	$(PYTHON) dv/mutants/equivalent/run_eqy.py --out $(BUILD)/eqy --jobs $(MUTANT_PROOF_JOBS) \
+	  --timeout 3600
 
 # Line and branch coverage of the unit and top-level simulations, with the cover points
 # The model cases run six to ten times slower with coverage than in the

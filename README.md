@@ -79,17 +79,29 @@ elab` (whole-design read for latches, loops, undriven and multiply driven
 nets on both builds), the reference model self-tests and `make formal` (the
 proofs in `dv/formal/`) side by side, then `make test-sim` (every unit and
 top-level simulation in `dv/tests/unit.txt` and `dv/tests/tests.txt`, with
-assertions on, directed and random on fixed seeds), `make coverage` and
+assertions on, directed and random on fixed seeds) beside `make
+mutant-proofs` (the equivalence proofs in `dv/mutants/equivalent/`), then
+`make coverage` and
 `make mutants` (each deliberate test fault of `dv/mutants/mutants.tsv`
 applied to a copy and run against its test). Tests listed in
 `dv/tests/known_failures.txt` are reported but do not fail the run. The
 runners start the longest tests first, from the times recorded in
 `dv/tests/durations.txt` (`make test-sim RECORD=1` records them).
 
+The concurrent form of every proved property (`dv/formal/*_props.sv`, bound
+by `*_bind.sv`) also runs in the simulations: the top-level tests compile
+`dv/tests/top.f`, which names them, and the correlator, DMA and window unit
+tests add their checker's list (`dv/formal/*_check.f`). All top-level tests
+of a build compile to one image, which the test runner compiles once and
+shares between its workers, each of which keeps a simulator cache of its
+own in `build/sim-cache` (up to about 1 GB per image and worker; the reason
+is in `tools/README.rst`).
+
 `make coverage` measures line and branch coverage with Verilator and fails
-below 90% of either. In CI it runs every unit test, the directed top-level
-tests and two model cases (`COVERAGE_TOP` in the Makefile), because a model
-case runs six to ten times slower with coverage than in the simulator.
+below 90% of either. In CI it runs every unit test, the short directed
+top-level tests and three model cases (`COVERAGE_TOP` in the Makefile),
+because a model case runs six to ten times slower with coverage than in the
+simulator.
 `make coverage COVERAGE_TOP=.` runs every top-level test. Exclusions and
 their reasons are in `dv/coverage/exclusions.txt`, the cover points in
 `dv/coverage/cover_points.txt`.
@@ -203,11 +215,15 @@ built, with its reason.
 - `doppler_zero_crossing` moves the true Doppler by only about 5 Hz over
   its span, so the sign changes in its records are measurement noise rather
   than the crossing at peak rate.
-- Deliberate test faults (`make mutants`, in CI): of the 30 in
-  `dv/mutants/mutants.tsv`, M06 and M18 are waived and M09, M12, M15 and M21
-  are proved equivalent, with their reasons in the table. M22 and M26 are
-  believed equivalent, but their equivalence runs had not finished when they
-  were stopped, so they are listed as open and do not fail CI.
+- Deliberate test faults (`make mutants` and `make mutant-proofs`, in CI):
+  of the 30 in `dv/mutants/mutants.tsv`, M18 is waived on its argument, M06
+  is proved equivalent by a Yosys equivalence script of the window capture
+  (`dv/mutants/equivalent/M06.ys`), and M09, M12, M15 and M21 by eqy, each
+  with its reason in the table. M22 and M26 are open and do not fail CI:
+  M22 cannot be killed by a legal test or settled by a proof of the
+  scheduler alone (its reason is in the table), and the proof of M26
+  (`M26.ys`, the tracking bank with its blocks cut out) had not finished
+  when this was written.
 - The buffer pool's quota proof is bounded (depth 14), and the correlator
   proof cuts the datapath and bounds jobs at 8 cycles.
 - No top-level test wraps the 48-bit sample counter; `sample_count_carry`
@@ -219,15 +235,21 @@ built, with its reason.
   runs the same scenario without records and passes. Listed in
   `dv/tests/known_failures.txt`, and marked as an expected failure in the
   model self-tests.
-- Coverage: `ctr_mult.sv` (76.6% of lines, 73.5% of branches),
-  `ctr_ram_sp.sv` (85.7% of branches) and `ctr_top.sv` (80.0% of branches)
-  are below 90% on their own, and the cover point `OfferQueueOverflow` is
-  never hit, because no test overflows the scheduler's window offer queue.
-  The uncovered lines have not been analysed for exclusions yet. These
-  misses are listed in `dv/coverage/known_misses.txt` and do not fail CI;
-  the design total must still reach 90%.
-- Coverage in CI runs only the directed top-level tests and two model cases;
-  `make coverage COVERAGE_TOP=.` over every top-level test has not been run.
+- Coverage: `ctr_top.sv` (80.0% of branches) stays below 90% on its own
+  until a coverage run confirms that `case_retune_open_window`, now in the
+  CI coverage set, takes the tracking side of the abort merge, and the cover
+  point `OfferQueueOverflow` is never hit, because no test overflows the
+  scheduler's window offer queue. Both are listed in
+  `dv/coverage/known_misses.txt` and do not fail CI; the design total must
+  still reach 90%. The uncovered lines of `ctr_mult.sv` were its
+  elaboration-time sizing functions and the missed branches of
+  `ctr_ram_sp.sv` its guards for rows past a bank's depth, which the window
+  memory never addresses; both are now excluded with their reasons.
+- CI time does not allow coverage over every top-level test: a model case
+  runs six to ten times slower with coverage. CI takes the short directed
+  top-level tests and three model cases (`COVERAGE_TOP` in the Makefile), and
+  `make coverage COVERAGE_TOP=.` is to run once before release; it has not
+  been run yet, so no figure over every top-level test exists.
 - Not every test has been run under Verilator: the unit tests, the directed
   top-level tests and two model cases pass there (the coverage run); the
   other top-level tests have been run only in the simulator.
@@ -237,6 +259,15 @@ built, with its reason.
   simulations and 27 minutes for coverage (each top-level Verilator build
   takes about 13 minutes, and a model case about 15 minutes with coverage).
   Its mutant step was not reached in that run; the mutants, run on their
-  own on 3 jobs, took under 10 minutes. The longest simulations are `sched_capture_first.default`
-  (687 s), `sched_cold_quota.default` (428 s) and `warm_no_signal.default`
-  (423 s).
+  own on 3 jobs, took under 10 minutes. The longest simulations are
+  `sched_capture_first.default` (687 s), `sched_cold_quota.default` (428 s)
+  and `warm_no_signal.default` (423 s). Since then the simulator's cache is
+  kept per worker, so a run no longer rebuilds the linked code that another
+  run spoiled (up to about 80 s of CPU each, `tools/README.rst`), every
+  top-level test of a build shares one image, and coverage builds two
+  top-level images instead of three; `make ci` has not been timed since,
+  because the machine was never quiet (load average 40 to 55 on 8 cores).
+  `dv/tests/durations.txt` holds only the unit tests; from those (1,352 s
+  in all) and the 37 to 50 minutes that the 151 simulations took on 8 jobs,
+  the simulations alone come to about 2.5 to 3.5 hours of one job, so
+  `JOBS=2` needs that run time to fall about threefold to meet 100 minutes.
