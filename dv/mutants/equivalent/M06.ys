@@ -34,6 +34,7 @@ design -copy-from gate -as gate gate
 equiv_make gold gate equiv
 hierarchy -top equiv
 async2sync
+equiv_struct
 equiv_simple -seq 2
 equiv_induct -seq 2
 equiv_status -assert
