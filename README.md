@@ -216,14 +216,15 @@ built, with its reason.
   its span, so the sign changes in its records are measurement noise rather
   than the crossing at peak rate.
 - Deliberate test faults (`make mutants` and `make mutant-proofs`, in CI):
-  of the 30 in `dv/mutants/mutants.tsv`, M18 is waived on its argument, M06
-  is proved equivalent by a Yosys equivalence script of the window capture
-  (`dv/mutants/equivalent/M06.ys`), and M09, M12, M15 and M21 by eqy, each
-  with its reason in the table. M22 and M26 are open and do not fail CI:
-  M22 cannot be killed by a legal test or settled by a proof of the
-  scheduler alone (its reason is in the table), and the proof of M26
-  (`M26.ys`, the tracking bank with its blocks cut out) had not finished
-  when this was written.
+  of the 30 in `dv/mutants/mutants.tsv`, M18 is waived on its argument; M06
+  and M26 are proved equivalent by Yosys equivalence scripts of the window
+  capture and of the tracking bank with their blocks cut out
+  (`dv/mutants/equivalent/M06.ys`, `M26.ys`), and M09, M12, M15 and M21 by
+  eqy, each with its reason in the table. M22 is open and does not fail CI:
+  no legal test can kill it and a proof of the scheduler alone cannot settle
+  it (its reason is in the table and the lead's findings). The eqy proof of
+  M12 gave no answer within 30 minutes on 2 jobs at a load average of 45,
+  so `make mutant-proofs` allows it an hour.
 - The buffer pool's quota proof is bounded (depth 14), and the correlator
   proof cuts the datapath and bounds jobs at 8 cycles.
 - No top-level test wraps the 48-bit sample counter; `sample_count_carry`
