@@ -17,7 +17,8 @@ def build(command, obj, top, jobs, opt_fast="-O1", plain_mb=4.0, log=sys.stdout)
         return False
     log.write(f"verilate: C++ generated in {time.time() - start:.0f}s\n")
 
-    # Compile the largest fast-path files at -O0, because gcc spends minutes on each
+    # Compile the largest fast-path files at -O0, because gcc spends minutes on each.
+    # They include the plain header, because gcc refuses a header precompiled at -O1.
     plain = [name[:-4] + ".o" for name in sorted(os.listdir(obj))
              if name.endswith(".cpp") and "__Slow" not in name
              and os.path.getsize(os.path.join(obj, name)) > plain_mb * 1e6]
@@ -25,6 +26,8 @@ def build(command, obj, top, jobs, opt_fast="-O1", plain_mb=4.0, log=sys.stdout)
         handle.write(f"include V{top}.mk\n")
         for target in plain:
             handle.write(f"{target}: override OPT_FAST := -O0\n")
+            handle.write(f"{target}: override VK_PCH_I_FAST := $(CFG_CXXFLAGS_PCH_I) "
+                         "$(VK_PCH_H)\n")
     log.write(f"verilate: {len(plain)} files over {plain_mb:g} MB compile at -O0: "
               f"{' '.join(plain)}\n")
     log.flush()
