@@ -236,16 +236,17 @@ built, with its reason.
   runs the same scenario without records and passes. Listed in
   `dv/tests/known_failures.txt`, and marked as an expected failure in the
   model self-tests.
-- Coverage: `ctr_top.sv` (80.0% of branches) stays below 90% on its own
-  until a coverage run confirms that `case_retune_open_window`, now in the
-  CI coverage set, takes the tracking side of the abort merge, and the cover
-  point `OfferQueueOverflow` is never hit, because no test overflows the
-  scheduler's window offer queue. Both are listed in
-  `dv/coverage/known_misses.txt` and do not fail CI; the design total must
-  still reach 90%. The uncovered lines of `ctr_mult.sv` were its
-  elaboration-time sizing functions and the missed branches of
-  `ctr_ram_sp.sv` its guards for rows past a bank's depth, which the window
-  memory never addresses; both are now excluded with their reasons.
+- Coverage: the cover point `OfferQueueOverflow` is never hit, because no
+  test overflows the scheduler's window offer queue; it is listed in
+  `dv/coverage/known_misses.txt` and does not fail CI. The earlier misses are
+  resolved: the uncovered lines of `ctr_mult.sv` were its elaboration-time
+  sizing functions and the missed branches of `ctr_ram_sp.sv` its guards for
+  rows past a bank's depth, which the window memory never addresses (both
+  excluded with their reasons, and 100% of the rest in the acquisition and
+  window unit tests), and the missed branch of `ctr_top.sv` was the tracking
+  side of the abort merge, which `case_retune_open_window`, now in the CI
+  coverage set, takes (run by hand in the default top-level coverage build:
+  272 checks passed, every line and branch of `ctr_top.sv` hit, 899 s of CPU).
 - CI time does not allow coverage over every top-level test: a model case
   runs six to ten times slower with coverage. CI takes the short directed
   top-level tests and three model cases (`COVERAGE_TOP` in the Makefile), and
