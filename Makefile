@@ -19,16 +19,18 @@ PARAMS_reduced := COMBINE_EN=0 CARRIER_PHASE_EN=0
 TEST_LISTS := dv/tests/unit.txt dv/tests/tests.txt
 ONLY ?=
 
-.PHONY: all ci lint elab test test-model test-sim accuracy detection fairness load load-verilator mutants coverage formal clean \
+.PHONY: all ci lint elab test test-model test-sim accuracy detection fairness load load-verilator mutants \
+	mutant-proofs coverage formal clean \
 	lint-format $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
 
-# Run the short steps side by side, then each simulation step on every job
+# Run the short steps side by side, then each simulation step on every job,
+# the simulations beside the mutant proofs
 FORMAL_JOBS ?= $(JOBS)
 ci:
 	$(MAKE) --no-print-directory -j$(JOBS) lint elab test-model formal FORMAL_JOBS=4
-	$(MAKE) --no-print-directory test-sim
+	$(MAKE) --no-print-directory -j2 test-sim mutant-proofs
 	$(MAKE) --no-print-directory coverage
 	$(MAKE) --no-print-directory mutants
 
@@ -75,7 +77,7 @@ test-model:
 # RECORD=1 keeps this run's times in dv/tests/durations.txt
 test-sim:
 	@echo "test: simulations"
-	$(PYTHON) dv/scripts/run_tests.py --sim "$(SIM_RUN) $(SIM_CACHE)" --out $(BUILD)/test \
+	$(PYTHON) dv/scripts/run_tests.py --sim "$(SIM_RUN)" --cache "$(SIM_CACHE)" --out $(BUILD)/test \
 	  --random-state "$(SIM_RANDOM_STATE)" --jobs $(JOBS) --only "$(ONLY)" \
 	  $(if $(RECORD),--record) $(TEST_LISTS)
 
@@ -109,13 +111,17 @@ load:
 	  --windows $(LOAD_WINDOWS) --window-samples $(LOAD_WINDOW_SAMPLES) $(LOAD_WEIGHTS)
 
 # The same run compiled by Verilator, one weight set at a time on
-# LOAD_THREADS threads, for when the simulator is too slow for 100 ms windows
+# LOAD_THREADS threads, for when the simulator is too slow for 100 ms windows.
+# The build is the coverage runner's (dv/scripts/verilate.py): Verilator
+# inlines every testbench task at each call, so the test sequence of ctr_tb
+# becomes one coroutine of about 208,000 lines (16 MB of C++), which is
+# compiled at -O0 and the rest at -O1. tools/README.rst gives the figures.
 LOAD_THREADS ?= 3
 load-verilator:
 	@mkdir -p $(BUILD)/load
-	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	  --threads $(LOAD_THREADS) --build-jobs $(LOAD_THREADS) --top-module ctr_tb \
-	  -Mdir $(BUILD)/load/obj -f rtl/ctr.f -f dv/tb/ctr_tb.f -f dv/tb/ctr_probe.f dv/tb/ctr_tb.vlt
+	$(PYTHON) dv/scripts/verilate.py --verilator $(VERILATOR) --top ctr_tb --mdir $(BUILD)/load/obj \
+	  --jobs $(LOAD_THREADS) -- --assert -Wno-fatal -Wno-lint -Wno-style --threads $(LOAD_THREADS) \
+	  -f rtl/ctr.f -f dv/tb/ctr_tb.f -f dv/tb/ctr_probe.f dv/tb/ctr_tb.vlt
 	$(PYTHON) dv/scripts/run_load.py --binary $(BUILD)/load/obj/Vctr_tb --parallel 1 \
 	  --out $(BUILD)/load --windows $(LOAD_WINDOWS) --window-samples $(LOAD_WINDOW_SAMPLES) \
 	  $(LOAD_WEIGHTS)
@@ -125,18 +131,27 @@ mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --sim "$(SIM_RUN)" --out $(BUILD)/mutants \
 	  --random-state "$(SIM_RANDOM_STATE)" --jobs $(JOBS) dv/mutants/mutants.tsv
 
+# Equivalence proofs of the faults that no test can catch, beside the
+# simulations in CI. The proof of M12 had not finished after 30 minutes on
+# 2 jobs at a load average of 45 on 8 cores.
+MUTANT_PROOF_JOBS ?= 2
+mutant-proofs:
+	$(PYTHON) dv/mutants/equivalent/run_eqy.py --out $(BUILD)/eqy --jobs $(MUTANT_PROOF_JOBS) \
+	  --timeout 3600
+
 # Line and branch coverage of the unit and top-level simulations, with the cover points
 # The model cases run six to ten times slower with coverage than in the
-# simulator, so CI takes the directed top-level tests and two model cases.
-# COVERAGE_TOP=. runs every top-level test.
-COVERAGE_TOP ?= ^(regs_reset|regs_access|regs_limits|first_cycle|pps_latch|irq_set_clear|irq_threshold|sample_count_carry|quota_in_use|case_track_warm|case_cold_acquisition)\.
+# simulator, so CI takes the short directed top-level tests, two model cases
+# on both builds and case_retune_open_window, whose disabled channel takes
+# the tracking abort of ctr_top. COVERAGE_TOP=. runs every top-level test.
+COVERAGE_TOP ?= ^((regs_reset|regs_access|regs_limits|first_cycle|pps_latch|irq_set_clear|irq_threshold|sample_count_carry|quota_in_use|case_track_warm|case_cold_acquisition)\.|case_retune_open_window\.default$$)
 COVERAGE_LISTS ?= dv/tests/unit.txt dv/tests/tests.txt:$(COVERAGE_TOP)
 COVERAGE_BUILD_JOBS ?= 2
 coverage:
 	@echo 'coverage: Verilator on $(COVERAGE_LISTS), floor 90% of lines and branches'
 	$(PYTHON) dv/coverage/run_coverage.py --verilator $(VERILATOR) --out $(BUILD)/coverage \
 	  --jobs $(JOBS) --build-jobs $(COVERAGE_BUILD_JOBS) --only "$(ONLY)" \
-	  --extra-list dv/formal/ctr_props.f $(foreach list,$(COVERAGE_LISTS),'$(list)')
+	  $(foreach list,$(COVERAGE_LISTS),'$(list)')
 
 # Proofs of the ring, reservation and buffer pool properties
 formal:
