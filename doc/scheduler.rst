@@ -268,7 +268,7 @@ Each job is therefore charged its exact engine cycles, and deficits carry
 over between rounds. When the engine can take a job, the scheduler serves the
 next client after the one served last, round robin, that has a queued job and
 *D*\ :sub:`c` > 0. The quantum of 2,048 cycles per weight unit is far smaller
-than a job (35,800 cycles at *R* = 64 with four bursts), so a light client's
+than a job (36,096 cycles at *R* = 64 with four bursts), so a light client's
 jobs spread evenly among the heavy clients' jobs.
 
 The dispatched job has these fields.
