@@ -5,7 +5,7 @@ set options [dict create \
   -top ctr_top -list rtl/ctr.f -sdc syn/ctr.sdc -out build/synth \
   -libs {} -macro_libs {} -lefs {} -dont_use {} -params {} -defines {} \
   -threads 1 -effort medium -paths 5 -memory_limit 4096 -reset rst_ni \
-  -figures {}]
+  -figures {} -stages {} -same_polarity 0 -reference {} -fail_on_slack 1]
 foreach {name value} $argv {
   if {![dict exists $options $name]} {
     puts stderr "synth: unknown option $name"
@@ -75,15 +75,28 @@ if {[llength [dict get $options -figures]]} {
 # Read the design and constraints
 progress "reading $top from [llength $files] files, parameters [dict get $options -params]"
 read_rtl {*}$read_options {*}$files
+if {[dict get $options -same_polarity]} {
+  set_design_rules -same_polarity
+}
 set_memory_limit [dict get $options -memory_limit]
 set_reset_inputs [dict get $options -reset]
 read_sdc [dict get $options -sdc]
 set_thread_count [dict get $options -threads]
 
+# Keep the inner stages and the reference for the equivalence check
+set build_options [list -effort [dict get $options -effort]]
+if {[dict get $options -stages] ne {}} {
+  lappend build_options -stages [dict get $options -stages]
+}
+if {[dict get $options -reference] ne {}} {
+  progress "writing the reference [dict get $options -reference]"
+  write_reference -findings [dict get $options -reference].found [dict get $options -reference]
+}
+
 # Build
 set start [clock seconds]
 progress "synthesizing $top at effort [dict get $options -effort]"
-synthesize -effort [dict get $options -effort]
+synthesize {*}$build_options
 set minutes [format %.1f [expr {([clock seconds] - $start) / 60.0}]]
 progress "synthesized in $minutes min"
 
@@ -242,8 +255,11 @@ close $handle
 # Fail on negative setup slack, after the reports are written
 progress "worst setup slack [format %.1f $worst] ps, $cells cells, $macros macros, area $area um^2"
 progress "report in $out/report.txt"
-if {$worst < 0} {
+if {$worst < 0 && [dict get $options -fail_on_slack]} {
   progress "FAIL: setup slack is negative"
   exit 1
+} elseif {$worst < 0} {
+  progress "setup slack is negative before layout, left to the layout's timing"
+  exit 0
 }
 progress "PASS: setup met"

@@ -29,3 +29,8 @@ SYNTH_RUN = gatesyn tools/synth.tcl -top $(1) -out $(2) -params "$(3)" \
   -dont_use "$(SYNTH_DONT_USE)" -figures "$(SYNTH_FIGURES)" \
   -memory_limit $(SYNTH_MEMORY_LIMIT) -threads $(SYNTH_THREADS) \
   -effort $(SYNTH_EFFORT)
+
+# Gate-level simulation of a netlist from unknown values, with the cells'
+# delay paths and timing checks off
+GATE_SIM_RUN ?= poppy sim --threads 1 -nospecify
+GATE_SIM_LIBRARY = $(foreach file,$(1),-v $(file))
