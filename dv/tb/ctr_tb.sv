@@ -75,10 +75,15 @@ module ctr_tb
   bit                                reset_seen;
   int unsigned                       period;
 
+  // The synthesized netlist has its build fixed and takes no parameters
+`ifdef CTR_NETLIST
+  ctr_top u_dut (
+`else
   ctr_top #(
       .COMBINE_EN      (COMBINE_EN),
       .CARRIER_PHASE_EN(CARRIER_PHASE_EN)
   ) u_dut (
+`endif
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .s_axis_tvalid_i(s_axis_tvalid),
@@ -226,6 +231,35 @@ module ctr_tb
             s_axis_tready, pready, awvalid, wvalid, bready, irq_client, irq_mgmt);
       end
       reset_outputs_ok = 1'b0;
+    end
+  end
+
+  // Check that every control output is known once the first reset is left
+  // (+KNOWN_OUTPUTS, for runs that start the netlist from unknown values)
+  bit known_check;
+  bit reset_left;
+  int unsigned unknown_cycles;
+
+  initial begin
+    known_check = $test$plusargs("KNOWN_OUTPUTS");
+    reset_left = 1'b0;
+    unknown_cycles = 0;
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni === 1'b1) reset_left <= 1'b1;
+  end
+
+  always @(negedge clk_i) begin
+    if (known_check && reset_left && $isunknown(
+            {s_axis_tready, pready, pslverr, awvalid, wvalid, bready, irq_client, irq_mgmt}
+        )) begin
+      unknown_cycles++;
+      if (unknown_cycles <= 8) begin
+        check(1'b0, $sformatf(
+              "known: output unknown, tready %b pready %b pslverr %b awvalid %b wvalid %b bready %b irq %b %b",
+              s_axis_tready, pready, pslverr, awvalid, wvalid, bready, irq_client, irq_mgmt));
+      end
     end
   end
 
@@ -480,6 +514,9 @@ module ctr_tb
       check(1'b0, "neither +TEST nor +CASE given");
     end
 
+    if (known_check) begin
+      $display("known: %0d cycles with an unknown control output after reset", unknown_cycles);
+    end
     summary();
     $finish;
   end
