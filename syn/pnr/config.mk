@@ -1,0 +1,46 @@
+# Cetara-NAV unit layout on ASAP7
+
+# Unit and netlist
+export PLATFORM = asap7
+UNIT ?= ctr_dma
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+PNR_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+export SDC_FILE := $(abspath $(PNR_DIR)/../ctr.sdc)
+
+# RAM macros
+export ADDITIONAL_LEFS = $(wildcard $(PLATFORM_DIR)/lef/fakeram*.lef $(PLATFORM_DIR)/lef/fakeregfile*.lef)
+export ADDITIONAL_LIBS = $(wildcard $(PLATFORM_DIR)/lib/NLDM/fakeram*.lib $(PLATFORM_DIR)/lib/NLDM/fakeregfile*.lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO ?= 2 2
+
+# Slow and fast corners, the slow one for synthesis and repair
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 45
+
+# The register file has over 10,000 ports, so its pins take every track and
+# its core is sized by the perimeter they need rather than by its cells
+ifeq ($(UNIT),ctr_regs)
+  export CORE_UTILIZATION = 25
+  export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+
+# Repair every end point, with a small hold margin at the fast corner
+export TNS_END_PERCENT = 100
+export HOLD_SLACK_MARGIN ?= 5
+export SETUP_SLACK_MARGIN ?= 0
+
+# Write the sign-off figures that the check reads
+export POST_FINAL_REPORT_TCL = $(PNR_DIR)/signoff.tcl
+
+# Keep routes to the register file pins outside the macros
+export PRE_DETAIL_ROUTE_TCL = $(PNR_DIR)/macro_access.tcl

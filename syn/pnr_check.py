@@ -1,0 +1,122 @@
+#!/usr/bin/env python3
+"""Unit layout check"""
+
+import argparse
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+COUNTS = ("cells", "macros", "nets", "unrouted", "drc")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_signoff(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    figures = {}
+    corner = None
+    for number, raw in enumerate(path.read_text().splitlines(), 1):
+        line = raw.strip()
+        if not line:
+            continue
+        match = re.fullmatch(r"(unit) (\S+)", line)
+        if match:
+            figures["unit"] = match.group(2)
+            continue
+        match = re.fullmatch(r"(\w+) (\d+)", line)
+        if match and match.group(1) in COUNTS:
+            figures[match.group(1)] = int(match.group(2))
+            continue
+        match = re.fullmatch(r"Design area ([\d.]+) u(?:m)?\^2 ([\d.]+)% utilization\.", line)
+        if match:
+            figures["area"] = float(match.group(1))
+            continue
+        match = re.fullmatch(r"corner (\w+) (setup|hold)", line)
+        if match:
+            corner = (match.group(1), match.group(2))
+            continue
+        if corner is not None and (re.fullmatch(r"Group\s+Slack", line) or re.fullmatch(r"-+", line)):
+            continue
+        match = re.fullmatch(r"(\S+)\s+(-?[\d.]+(?:e[-+]?\d+)?)", line)
+        if match and corner is not None and match.group(1) not in COUNTS:
+            slack = float(match.group(2))
+            figures[corner] = min(slack, figures.get(corner, slack))
+            continue
+        raise ReportError(f"{path}:{number}: cannot parse: {line}")
+    missing = [name for name in COUNTS + ("area",) if name not in figures]
+    missing += [f"{c} {k}" for c in CORNERS for k in ("setup", "hold") if (c, k) not in figures]
+    if missing:
+        raise ReportError(f"{path}: missing {', '.join(missing)}")
+    return figures
+
+
+def read_equivalence(path):
+    if not path.is_file():
+        raise ReportError(f"missing equivalence result {path}")
+    text = path.read_text().strip()
+    match = re.fullmatch(r"exit (\d+)", text)
+    if not match:
+        raise ReportError(f"{path}: cannot parse: {text}")
+    return int(match.group(1))
+
+
+def check_unit(root, unit):
+    results = root / unit / "reports" / "asap7" / unit / "base"
+    figures = read_signoff(results / "signoff.rpt")
+    equivalence = read_equivalence(root / unit / "eq" / "result.txt")
+    misses = []
+    if figures["unrouted"]:
+        misses.append(f"{figures['unrouted']} unrouted nets")
+    if figures["drc"]:
+        misses.append(f"{figures['drc']} router DRC violations")
+    for corner in CORNERS:
+        for kind in ("setup", "hold"):
+            if figures[(corner, kind)] < 0:
+                misses.append(f"negative {kind} slack at {corner}")
+    if equivalence != 0:
+        misses.append(f"equivalence exit {equivalence}")
+    return figures, equivalence, misses
+
+
+def route_note(root, unit):
+    """Router violations left, for a unit whose final reports are missing"""
+    path = root / unit / "reports" / "asap7" / unit / "base" / "5_route_drc.rpt"
+    if not path.is_file():
+        return ""
+    count = sum(1 for line in path.read_text().splitlines() if line.startswith("violation type:"))
+    return f" (router left {count} violations)"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--root", type=Path, required=True)
+    parser.add_argument("units", nargs="+")
+    args = parser.parse_args()
+
+    print(f"{'unit':16} {'cells':>8} {'area um2':>10} {'macros':>6} "
+          f"{'WC setup':>9} {'WC hold':>8} {'BC setup':>9} {'BC hold':>8} {'DRC':>5} "
+          f"{'equiv':>5}  result")
+    failed = 0
+    for unit in args.units:
+        try:
+            figures, equivalence, misses = check_unit(args.root, unit)
+        except ReportError as error:
+            print(f"{unit:16} FAIL: {error}{route_note(args.root, unit)}")
+            failed += 1
+            continue
+        result = "PASS" if not misses else "FAIL: " + ", ".join(misses)
+        failed += bool(misses)
+        print(f"{unit:16} {figures['cells']:>8} {figures['area']:>10.1f} {figures['macros']:>6} "
+              f"{figures[('WC', 'setup')]:>9.1f} {figures[('WC', 'hold')]:>8.1f} "
+              f"{figures[('BC', 'setup')]:>9.1f} {figures[('BC', 'hold')]:>8.1f} "
+              f"{figures['drc']:>5} {equivalence:>5}  {result}")
+    print(f"pnr: {len(args.units) - failed} of {len(args.units)} units pass")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
