@@ -19,6 +19,7 @@ PARAMS_reduced := COMBINE_EN=0 CARRIER_PHASE_EN=0
 TEST_LISTS := dv/tests/unit.txt dv/tests/tests.txt
 ONLY ?=
 
+.PHONY: gate-sim
 .PHONY: all ci lint elab test test-model test-sim accuracy detection fairness load load-verilator mutants coverage formal clean \
 	lint-format $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
@@ -175,3 +176,39 @@ $(addprefix synth-,$(SYNTH_UNITS)): synth-%:
 	@echo "synth: unit $*"
 	@mkdir -p $(BUILD)/synth/units/$*
 	$(call SYNTH_RUN,$*,$(BUILD)/synth/units/$*,)
+
+# Unit layout and equivalence of the routed netlist
+include tools/pnr.mk
+
+# Top-level tests on the synthesized whole design, from unknown values, with
+# the cell models and the testbench's own RAM macro models
+GATE_NETLIST ?= $(BUILD)/synth/$(TOP).v
+GATE_CELLS = $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v) \
+  $(PLATFORM_DIR)/verilog/stdcell/empty.v
+GATE_TESTS ?= regs_reset
+GATE_CASES ?=
+GATE_RUN = $(GATE_SIM_RUN) +define+CTR_NETLIST -f dv/gate/ctr_gate.f \
+  $(call GATE_SIM_LIBRARY,$(GATE_CELLS)) $(GATE_NETLIST) -f dv/tb/ctr_tb.f \
+  --top ctr_tb --seed 1 +KNOWN_OUTPUTS
+gate-sim:
+	@test -f $(GATE_NETLIST) || { echo "gate-sim: no netlist $(GATE_NETLIST), run make synth"; exit 1; }
+	@mkdir -p $(BUILD)/gate
+	@failed=0; \
+	for test in $(GATE_TESTS) $(addprefix case_,$(GATE_CASES)); do \
+	  echo "gate-sim: $$test on $(GATE_NETLIST)"; \
+	  case $$test in \
+	    case_*) rm -rf $(BUILD)/gate/$$test; \
+	      PYTHONPATH=dv/model $(PYTHON) -m ctr_model.cases --case $${test#case_} --build default \
+	        --out $(BUILD)/gate/$$test > $(BUILD)/gate/$$test.prep.log 2>&1 \
+	        || { echo "gate-sim: $$test model case not written"; failed=1; continue; }; \
+	      args="+CASE=$(BUILD)/gate/$$test";; \
+	    *) args="+TEST=$$test";; \
+	  esac; \
+	  start=$$(date +%s); \
+	  $(GATE_RUN) $$args > $(BUILD)/gate/$$test.log 2>&1; \
+	  code=$$?; tail -3 $(BUILD)/gate/$$test.log; \
+	  if [ $$code -ne 0 ] || ! grep -q '^[0-9]* passed, 0 failed' $(BUILD)/gate/$$test.log; then \
+	    echo "gate-sim: $$test FAIL (exit $$code)"; failed=1; \
+	  else echo "gate-sim: $$test PASS in $$(( $$(date +%s) - start )) s"; fi; \
+	done; \
+	exit $$failed
