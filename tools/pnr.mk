@@ -29,7 +29,7 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   NUM_CORES=$(PNR_CORES) \
   -o $(call PNR_RESULTS,$(1))/1_2_yosys.v -o $(call PNR_RESULTS,$(1))/1_2_yosys.sdc
 
-.PHONY: pnr $(addprefix pnr-unit-,$(PNR_UNITS)) $(addprefix pnr-synth-,$(PNR_UNITS)) \
+.PHONY: pnr $(addprefix pnr-unit-,$(PNR_UNITS)) $(addprefix pnr-resume-,$(PNR_UNITS)) $(addprefix pnr-synth-,$(PNR_UNITS)) \
   $(addprefix pnr-layout-,$(PNR_UNITS)) $(addprefix pnr-eq-,$(PNR_UNITS)) pnr-check
 
 # Every unit in turn, then the pass check over all of them
@@ -85,3 +85,9 @@ $(addprefix pnr-eq-,$(PNR_UNITS)): pnr-eq-%:
 	cd $(PNR_ROOT)/$*/eq && eqcheck --config job.yaml > run.log 2>&1; \
 	  code=$$?; echo "exit $$code" > result.txt; tail -5 run.log; \
 	  echo "pnr: equivalence of $* exit $$code"; exit $$code
+
+# Go on with a unit's layout from where the flow stopped, redoing its final
+# report, whose log stays behind when the step fails
+$(addprefix pnr-resume-,$(PNR_UNITS)): pnr-resume-%:
+	rm -f $(PNR_ROOT)/$*/logs/asap7/$*/base/6_report.log
+	$(call PNR_FLOW,$*) $(PNR_FLOW_TARGET)
