@@ -68,6 +68,11 @@ def check_unit(root, unit):
     results = root / unit / "reports" / "asap7" / unit / "base"
     figures = read_signoff(results / "signoff.rpt")
     equivalence = read_equivalence(root / unit / "eq" / "result.txt")
+    netlist = root / unit / "results" / "asap7" / unit / "base" / "6_final.v"
+    if not netlist.is_file():
+        raise ReportError(f"missing routed netlist {netlist}")
+    if (root / unit / "eq" / "result.txt").stat().st_mtime < netlist.stat().st_mtime:
+        raise ReportError("equivalence result is older than the routed netlist")
     misses = []
     if figures["unrouted"]:
         misses.append(f"{figures['unrouted']} unrouted nets")
