@@ -60,7 +60,8 @@ $(addprefix pnr-synth-,$(PNR_UNITS)): pnr-synth-%:
 # Layout from the netlist; the copies stand in for the flow's own synthesis
 $(addprefix pnr-layout-,$(PNR_UNITS)): pnr-layout-%:
 	@echo "pnr: layout of $* on $(PNR_CORES) cores"
-	@rm -rf $(PNR_ROOT)/$*/results $(PNR_ROOT)/$*/logs $(PNR_ROOT)/$*/reports $(PNR_ROOT)/$*/objects
+	@rm -rf $(PNR_ROOT)/$*/results $(PNR_ROOT)/$*/logs $(PNR_ROOT)/$*/reports $(PNR_ROOT)/$*/objects \
+	  $(PNR_ROOT)/$*/eq
 	@mkdir -p $(call PNR_RESULTS,$*)
 	cp -p $(PNR_ROOT)/$*/synth/$*.v $(call PNR_RESULTS,$*)/1_2_yosys.v
 	cp -p $(SYNTH_SDC) $(call PNR_RESULTS,$*)/1_2_yosys.sdc
