@@ -24,9 +24,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan and placement
 export CORE_UTILIZATION ?= 45
 
-# The register file has over 10,000 ports, so its pins take every track and
-# its core is sized by the perimeter they need rather than by its cells
-ifeq ($(UNIT),ctr_regs)
+# The register file and the scheduler have over 10,000 ports each, so their
+# pins take every track and the core is sized by the perimeter they need
+# rather than by the cells
+ifneq ($(filter $(UNIT),ctr_regs ctr_scheduler),)
   export CORE_UTILIZATION = 25
   export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
