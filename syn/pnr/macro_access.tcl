@@ -42,8 +42,10 @@ foreach inst [$block getInsts] {
     continue
   }
 
-  # Block the strip inside the pins and the M5 track over the edge
-  set pin_length [expr {round(0.024 * $dbu)}]
+  # Block the strip inside the pins and the M5 track over the edge. The M4
+  # block starts 8 nm past the pin ends, because the router ends a wire on a
+  # pin up to a grid step beyond it.
+  set pin_length [expr {round(0.032 * $dbu)}]
   if {$pin_left >= $pin_right} {
     odb::dbObstruction_create $block $m4 [expr {$left + $pin_length}] [$box yMin] \
       [expr {$left + $depth}] [$box yMax]
