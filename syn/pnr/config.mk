@@ -35,9 +35,10 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
-# Repair every end point, with a small hold margin at the fast corner
+# Repair every end point, with a hold margin for the change from the global
+# route estimate to extraction after detailed routing
 export TNS_END_PERCENT = 100
-export HOLD_SLACK_MARGIN ?= 5
+export HOLD_SLACK_MARGIN ?= 20
 export SETUP_SLACK_MARGIN ?= 0
 
 # Write the sign-off figures that the check reads
