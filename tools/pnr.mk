@@ -69,23 +69,35 @@ $(addprefix pnr-layout-,$(PNR_UNITS)): pnr-layout-%:
 	$(call PNR_FLOW,$*) $(PNR_FLOW_TARGET)
 	@echo $$(( $$(date +%s) - $$(cat $(PNR_ROOT)/$*/layout_start) )) > $(PNR_ROOT)/$*/layout_seconds
 
-# Equivalence of the routed netlist with the unit's RTL; only exit 0 passes.
-# The checker refuses links and inputs in its own folder, so the inputs are
-# copied one folder below it.
+# Equivalence of the routed netlist with the unit's RTL, in two checks that
+# must both exit 0: the synthesized netlist against the reference with the
+# stages as hints, then the routed netlist against the synthesized one with
+# registers paired. The routed acquisition engine against the reference alone
+# had no answer after 25 minutes, while these two checks of it took about a
+# minute each. The checker refuses links and inputs in its own folder, so the
+# inputs are copied one folder below it.
+PNR_EQ_JOB = sed -e 's|@TOP@|$(1)|g' -e 's|@THREADS@|$(PNR_CORES)|' -e 's|@BUDGET@|$(PNR_EQ_BUDGET)|' \
+  -e "s|@LIBS@|$$(cd $(PNR_ROOT)/$(1)/eq && ls in/lib/* | sed "s/.*/'&'/" | paste -sd, -)|"
+
 $(addprefix pnr-eq-,$(PNR_UNITS)): pnr-eq-%:
 	@echo "pnr: equivalence of the routed $* with its RTL"
 	@rm -rf $(PNR_ROOT)/$*/eq && mkdir -p $(PNR_ROOT)/$*/eq/in
 	cp $(PNR_ROOT)/$*/synth/ref.v $(PNR_ROOT)/$*/synth/ref.v.boxes $(PNR_ROOT)/$*/eq/in/
 	cp -r $(PNR_ROOT)/$*/synth/stages $(PNR_ROOT)/$*/eq/in/stages
+	cp $(PNR_ROOT)/$*/synth/$*.v $(PNR_ROOT)/$*/eq/in/synth.v
 	cp $(call PNR_RESULTS,$*)/6_final.v $(PNR_ROOT)/$*/eq/in/net.v
 	@mkdir -p $(PNR_ROOT)/$*/eq/in/lib
 	cp $(SYNTH_LIBS) $(SYNTH_MACRO_LIBS) $(PNR_ROOT)/$*/eq/in/lib/
-	sed -e 's|@TOP@|$*|g' -e 's|@THREADS@|$(PNR_CORES)|' -e 's|@BUDGET@|$(PNR_EQ_BUDGET)|' \
-	  -e "s|@LIBS@|$$(cd $(PNR_ROOT)/$*/eq && ls in/lib/* | sed "s/.*/'&'/" | paste -sd, -)|" \
-	  tools/pnr_eq.yaml > $(PNR_ROOT)/$*/eq/job.yaml
-	cd $(PNR_ROOT)/$*/eq && eqcheck --config job.yaml > run.log 2>&1; \
-	  code=$$?; echo "exit $$code" > result.txt; tail -5 run.log; \
-	  echo "pnr: equivalence of $* exit $$code"; exit $$code
+	$(call PNR_EQ_JOB,$*) tools/pnr_eq.yaml > $(PNR_ROOT)/$*/eq/job_rtl.yaml
+	$(call PNR_EQ_JOB,$*) tools/pnr_eq_layout.yaml > $(PNR_ROOT)/$*/eq/job_layout.yaml
+	@cd $(PNR_ROOT)/$*/eq && code=0; \
+	  for step in rtl layout; do \
+	    echo "pnr: equivalence check $$step of $*"; \
+	    eqcheck --config job_$$step.yaml > run_$$step.log 2>&1; \
+	    code=$$?; tail -1 run_$$step.log; echo "pnr: check $$step of $* exit $$code"; \
+	    [ $$code -eq 0 ] || break; \
+	  done; \
+	  echo "exit $$code" > result.txt; exit $$code
 
 # Go on with a unit's layout from where the flow stopped, redoing its final
 # report, whose log stays behind when the step fails
