@@ -70,11 +70,11 @@ $(addprefix pnr-layout-,$(PNR_UNITS)): pnr-layout-%:
 	@echo $$(( $$(date +%s) - $$(cat $(PNR_ROOT)/$*/layout_start) )) > $(PNR_ROOT)/$*/layout_seconds
 
 # Equivalence of the routed netlist with the unit's RTL, in two checks that
-# must both exit 0: the synthesized netlist against the reference with the
-# stages as hints, then the routed netlist against the synthesized one with
+# must both exit 0: the netlist that the layout read against the reference
+# with the stages as hints, then the routed netlist against that one with
 # registers paired. The routed acquisition engine against the reference alone
-# had no answer after 25 minutes, while these two checks of it took about a
-# minute each. The checker refuses links and inputs in its own folder, so the
+# ended without an answer after 27 minutes, while these two checks of it took
+# about a minute each. The checker refuses links and inputs in its own folder, so the
 # inputs are copied one folder below it.
 PNR_EQ_JOB = sed -e 's|@TOP@|$(1)|g' -e 's|@THREADS@|$(PNR_CORES)|' -e 's|@BUDGET@|$(PNR_EQ_BUDGET)|' \
   -e "s|@LIBS@|$$(cd $(PNR_ROOT)/$(1)/eq && ls in/lib/* | sed "s/.*/'&'/" | paste -sd, -)|"
@@ -84,7 +84,7 @@ $(addprefix pnr-eq-,$(PNR_UNITS)): pnr-eq-%:
 	@rm -rf $(PNR_ROOT)/$*/eq && mkdir -p $(PNR_ROOT)/$*/eq/in
 	cp $(PNR_ROOT)/$*/synth/ref.v $(PNR_ROOT)/$*/synth/ref.v.boxes $(PNR_ROOT)/$*/eq/in/
 	cp -r $(PNR_ROOT)/$*/synth/stages $(PNR_ROOT)/$*/eq/in/stages
-	cp $(PNR_ROOT)/$*/synth/$*.v $(PNR_ROOT)/$*/eq/in/synth.v
+	cp $(call PNR_RESULTS,$*)/1_2_yosys.v $(PNR_ROOT)/$*/eq/in/synth.v
 	cp $(call PNR_RESULTS,$*)/6_final.v $(PNR_ROOT)/$*/eq/in/net.v
 	@mkdir -p $(PNR_ROOT)/$*/eq/in/lib
 	cp $(SYNTH_LIBS) $(SYNTH_MACRO_LIBS) $(PNR_ROOT)/$*/eq/in/lib/
