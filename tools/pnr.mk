@@ -74,7 +74,7 @@ $(addprefix pnr-layout-,$(PNR_UNITS)): pnr-layout-%:
 # with the stages as hints, then the routed netlist against that one with
 # registers paired. The routed acquisition engine against the reference alone
 # ended without an answer after 27 minutes, while these two checks of it took
-# about a minute each. The checker refuses links and inputs in its own folder, so the
+# 57 s and 10 s. The checker refuses links and inputs in its own folder, so the
 # inputs are copied one folder below it.
 PNR_EQ_JOB = sed -e 's|@TOP@|$(1)|g' -e 's|@THREADS@|$(PNR_CORES)|' -e 's|@BUDGET@|$(PNR_EQ_BUDGET)|' \
   -e "s|@LIBS@|$$(cd $(PNR_ROOT)/$(1)/eq && ls in/lib/* | sed "s/.*/'&'/" | paste -sd, -)|"
