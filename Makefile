@@ -115,7 +115,7 @@ load:
 # LOAD_THREADS threads, for when the simulator is too slow for 100 ms windows.
 # The build is the coverage runner's (dv/scripts/verilate.py): Verilator
 # inlines every testbench task at each call, so the test sequence of ctr_tb
-# becomes one coroutine of about 208,000 lines (16 MB of C++), which is
+# becomes one coroutine of about 92,000 lines (7.3 MB of C++), which is
 # compiled at -O0 and the rest at -O1. tools/README.rst gives the figures.
 LOAD_THREADS ?= 3
 load-verilator:
