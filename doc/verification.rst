@@ -44,6 +44,9 @@ Testbench
    * - (tasks)
      - ``dv/tb/ctr_tests.sv``
      - Directed tests, included in ``ctr_tb``
+   * - (tasks)
+     - ``dv/tb/ctr_corner_tests.sv``
+     - Sample time wrap and offer queue tests, included in ``ctr_tb``
    * - ``ctr_tb_pkg``
      - ``dv/tb/ctr_tb_pkg.sv``
      - Register map and record helpers
@@ -277,6 +280,31 @@ the same input sample.
        set with a search queued. An armed set releases at once, and a held
        set returns its buffers to its own client.
      - Retained-set fences
+   * - ``sample_count_wrap``
+     - The sample counter is preset so that the 48-bit sample time wraps inside
+       the third window of three channels: one that loses lock after two
+       misses, one that starts cold with two-burst jobs of one hypothesis (one
+       burst in the reduced build) and one that keeps missing. Every window
+       yields one record in order, with its time of arrival on the period grid
+       modulo 2\ :sup:`48`. The cold channel reports its first result before
+       window 4 starts, so its collection did not restart at the wrap (its
+       bursts take every other window, because the next offer arrives while the
+       snapshot is still open). The counter and a PPS latch read after the wrap
+       equal the preset plus the accepted samples, modulo 2\ :sup:`48`. Like
+       ``sample_count_carry`` it presets the counter through
+       ``CTR_SAMPLE_COUNT_PATH`` and ``CTR_SAMPLE_INDEX_PATH``, and the stream
+       then runs for 2,048 samples before any channel starts.
+     - Sample time wrap
+   * - ``offer_queue_overflow``
+     - All 24 channels start cold on client 0 with aligned windows, all eight
+       slots and a quota of 64 buffers, so every window brings 24 offers at
+       once and overflows the scheduler's eight-entry offer queue (cover
+       point ``OfferQueueOverflow``). Every window still yields one acquiring
+       record on the period grid, in order and without a drop. In the
+       reduced build every channel completes a job within the six windows.
+       The count of skipped offers is not in the register map, so the test
+       cannot read it.
+     - Offer queue full
    * - ``irq_timeout``, ``irq_drop``, ``irq_bus_error``, ``irq_acq_result``,
        ``irq_lock_loss``, ``irq_pps``
      - Each cause sets its status bit with the enable off and leaves the line
@@ -480,6 +508,31 @@ per client, slot and masked words both. At the end the testbench reads
 ``RING_HEAD`` and ``DROP_COUNT`` of every client and compares them with the
 ``HEAD`` and ``DROPS`` lines, and it fails any expected record that never
 completed.
+
+Corner cases
+------------
+
+Every corner case of the requirements has a named top-level test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Corner case
+     - Tests
+   * - Doppler passing through zero at closest approach, at peak rate
+     - ``case_doppler_zero_crossing``
+   * - Two satellites' bursts overlapping within one Doppler bin
+     - ``case_two_satellites_overlap``
+   * - A peak at the edge of the time window
+     - ``case_edge_peak``, ``case_combine_edge_rows`` (default build),
+       ``case_edge_rows_single_burst``
+   * - A channel retuned while its window is open
+     - ``case_retune_open_window``
+   * - One ring full while the others run
+     - ``ring_full``, ``case_ring_full``
+
+Each runs on both builds unless the table says otherwise.
 
 Lint
 ----

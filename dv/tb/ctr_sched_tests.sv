@@ -566,6 +566,6 @@ task automatic run_more_tests(input string name);
     "irq_lock_loss": test_irq_lock_loss();
     "irq_pps": test_irq_pps();
     "load": test_load();
-    default: check(1'b0, $sformatf("unknown test %s", name));
+    default: run_corner_tests(name);
   endcase
 endtask

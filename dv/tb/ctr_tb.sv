@@ -328,6 +328,7 @@ module ctr_tb
   `include "ctr_sched_tests.sv"
   `include "ctr_irq_tests.sv"
   `include "ctr_load_test.sv"
+  `include "ctr_corner_tests.sv"
 
   // One line of a case script
   typedef struct {
