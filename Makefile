@@ -19,7 +19,7 @@ PARAMS_reduced := COMBINE_EN=0 CARRIER_PHASE_EN=0
 TEST_LISTS := dv/tests/unit.txt dv/tests/tests.txt
 ONLY ?=
 
-.PHONY: gate-sim
+.PHONY: gate-sim test-and-coverage
 .PHONY: all ci lint elab test test-model test-sim accuracy detection fairness load load-verilator mutants \
 	mutant-proofs coverage formal clean \
 	lint-format $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
@@ -31,9 +31,14 @@ all: lint elab test
 FORMAL_JOBS ?= $(JOBS)
 ci:
 	$(MAKE) --no-print-directory -j$(JOBS) lint elab test-model formal FORMAL_JOBS=4
-	$(MAKE) --no-print-directory -j2 test-sim mutant-proofs
-	$(MAKE) --no-print-directory coverage
+	$(MAKE) --no-print-directory -j2 test-and-coverage mutant-proofs
 	$(MAKE) --no-print-directory mutants
+
+# The mutant proofs take up to half an hour each on a loaded machine, so they
+# run beside both simulation steps rather than holding up the coverage
+test-and-coverage:
+	$(MAKE) --no-print-directory test-sim
+	$(MAKE) --no-print-directory coverage
 
 # Verilator and slang on each build, Verible formatting of the RTL
 lint: $(addprefix lint-,$(BUILDS)) lint-format
