@@ -31,18 +31,22 @@ a 64-bit AXI4 write master.
   order and channel order among equal close times, and a snapshot pool with
   per-client quotas and whole-job reservation.
 - Burst correlator with 16 segment sums per offset for up to 64 offsets,
-  interpolated timing to 1/64 input sample, frequency from segment phase
-  differences, carrier phase and C/N0.
+  interpolated timing to 1/64 input sample, frequency from the products of
+  every pair of segments weighted by their distance, carrier phase and C/N0.
 - Tracking bank with one pipelined datapath for all 24 channels, a
-  third-order carrier-aided predictor, lock states, loss of lock with a
-  re-acquisition grid that follows the last prediction, and NCO updates at an
-  exact update epoch.
+  third-order carrier-aided predictor whose state and corrections saturate at
+  their ranges, with its own jerk gain and gains set by pole placement, lock
+  states, loss of lock with a re-acquisition grid that follows the last
+  prediction, and NCO updates at an exact update epoch.
 - Acquisition engine with partial matched filters and 16-point FFTs over 16
   segments, a 64-offset by 256-bin map per burst, a multi-burst ramp combine
-  over up to four bursts and 17 rate hypotheses, CA-CFAR and an eight-entry
-  peak list, with peaks verified on the correlator before hand-off.
-- Scheduler for acquisition slots, snapshot captures and jobs, generation
-  checks on every job and hand-off.
+  over up to four bursts and 17 rate hypotheses, guard rows that cover
+  ±40 kHz over a 3 s span across the whole carrier range, CA-CFAR and an
+  eight-entry peak list. Peaks are verified on the correlator over a window
+  centred on the peak row, so a peak on the first or last row hands off.
+- Scheduler for acquisition slots, snapshot captures and jobs, weighted
+  deficit round robin of the engine, generation checks on every job and
+  hand-off.
 - Measurement DMA with 24-record queues per client, per-client write IDs,
   drop counting that never stalls tracking, bus-error stop of one ring and a
   draining disable.
@@ -60,8 +64,8 @@ the default build and on the build with both at 0.
 |---|---|
 | `rtl/` | Design, file list `rtl/ctr.f`, top `ctr_top` |
 | `doc/` | Specification: `interface.rst` (ports, registers, records), `architecture.rst`, one chapter per unit, `verification.rst`, `design_review.rst` |
-| `dv/` | Testbenches, reference model, test lists, mutants, coverage and formal set-up |
-| `syn/` | Timing constraints and table generators |
+| `dv/` | Testbenches, reference model, test lists, mutants, coverage and formal set-up, gate-level RAM models |
+| `syn/` | Timing constraints, layout settings (`syn/pnr/`), the layout check and table generators |
 | `include/` | C register header |
 | `tools/` | Everything that names the team's tools (see `tools/README.rst`) |
 
@@ -77,31 +81,44 @@ It runs `make lint` (Verilator `-Wall` and slang on both builds, and Verible
 formatting of every RTL file with the flags in `rtl/format.flags`), `make
 elab` (whole-design read for latches, loops, undriven and multiply driven
 nets on both builds), the reference model self-tests and `make formal` (the
-proofs in `dv/formal/`) side by side, then `make test-sim` (every unit and
-top-level simulation in `dv/tests/unit.txt` and `dv/tests/tests.txt`, with
-assertions on, directed and random on fixed seeds), `make coverage` and
-`make mutants` (each deliberate test fault of `dv/mutants/mutants.tsv`
-applied to a copy and run against its test). Tests listed in
-`dv/tests/known_failures.txt` are reported but do not fail the run. The
-runners start the longest tests first, from the times recorded in
-`dv/tests/durations.txt` (`make test-sim RECORD=1` records them).
+proofs in `dv/formal/`) side by side. It then runs `make test-sim` (every
+unit and top-level simulation in `dv/tests/unit.txt` and
+`dv/tests/tests.txt`, with assertions on, directed and random on fixed
+seeds) beside `make mutant-proofs` (the equivalence proofs in
+`dv/mutants/equivalent/`), then `make coverage` and `make mutants` (each
+deliberate test fault of `dv/mutants/mutants.tsv` applied to a copy and run
+against its test). Tests listed in `dv/tests/known_failures.txt` are
+reported but do not fail the run. The runners start the longest tests
+first, from the times recorded in `dv/tests/durations.txt` (`make test-sim
+RECORD=1` records them).
+
+The concurrent form of every proved property (`dv/formal/*_props.sv`, bound
+by `*_bind.sv`) also runs in the simulations: the top-level tests compile
+`dv/tests/top.f`, which names them, and the correlator, DMA and window unit
+tests add their checker's list (`dv/formal/*_check.f`). All top-level tests
+of a build compile to one image, which the test runner compiles once and
+shares between its workers. Each worker keeps a simulator cache of its own
+in `build/sim-cache` (up to about 1 GB per image and worker; the reason is
+in `tools/README.rst`).
 
 `make coverage` measures line and branch coverage with Verilator and fails
-below 90% of either. In CI it runs every unit test, the directed top-level
-tests and two model cases (`COVERAGE_TOP` in the Makefile), because a model
-case runs six to ten times slower with coverage than in the simulator.
-`make coverage COVERAGE_TOP=.` runs every top-level test. Exclusions and
-their reasons are in `dv/coverage/exclusions.txt`, the cover points in
-`dv/coverage/cover_points.txt`.
+below 90% of either. In CI it runs every unit test, the short directed
+top-level tests and three model cases (`COVERAGE_TOP` in the Makefile),
+because a model case runs six to ten times slower with coverage than in the
+simulator. `make coverage COVERAGE_TOP=.` runs every top-level test.
+Exclusions and their reasons are in `dv/coverage/exclusions.txt`, the cover
+points in `dv/coverage/cover_points.txt`.
 
-Python 3 with NumPy, SciPy and pytest, Verilator, slang and Verible are
-needed; `.ci/run` installs the Python packages, and Verible where it is
-missing. A single test runs with `make test-sim ONLY=name`. The top-level
-tools are described in `tools/README.rst`.
+Python 3 with NumPy, SciPy and pytest, Verilator, slang, Verible, Yosys and
+SymbiYosys are needed; `.ci/run` installs the Python packages, and Verible
+where it is missing. A single test runs with `make test-sim ONLY=name`. The
+top-level tools are described in `tools/README.rst`.
 
 Other targets, outside CI: `make accuracy` (T2), `make detection` (T1),
-`make fairness` (T3 on the scheduler), `make load` (T3 and T4 on the whole
-design), `make synth` and `make synth-units`.
+`make fairness` (T3 on the scheduler), `make load` and `make load-verilator`
+(T3 and T4 on the whole design), `make synth` and `make synth-units`, `make
+pnr` (layout of each unit, `make pnr UNIT=ctr_dma` for one) and `make
+gate-sim` (the top-level testbench on the synthesized netlist).
 
 ## Measured results
 
@@ -110,121 +127,257 @@ the customer's.
 
 | Target | Figure | Measured by |
 |---|---|---|
-| T1: Pd 0.9 at 1e-3 false alarms per map, four bursts combined at rates up to ±400 Hz/s, within 0.5 dB of the floating-point model | Met on the fixed-point model with a grid offset per snapshot: 40.31 dB-Hz against 40.27 dB-Hz, +0.03 dB (R = 256, 17 hypotheses, grid offsets uniform in 0 to R - 1, 400 noise maps for the threshold, 200 signal trials at each of 15 C/N0 points, paired draws; each Pd has a 95% interval of about ±0.04) | `make detection` |
-| T2: per-burst Doppler and timing RMS within 1.25 times the floating-point model's, 40 to 55 dB-Hz | Met on the fixed-point model: ratios 0.999 to 1.001 for timing and Doppler at 40, 45, 50 and 55 dB-Hz, 200 bursts each (196 detected at 40 dB-Hz). Doppler RMS 1.04, 1.15, 1.08 and 0.99 times the Cramér-Rao bound, timing RMS 4.6, 3.2, 1.2 and 1.2 times its bound | `make accuracy` |
-| T3: each client's engine share within 5% of its weight over every 100 ms, no tracking window missed | Met on the scheduler RTL with behavioural engine, correlator and tracking models, one 100 ms window per weight set at R = 64: worst share error 0.04% (1:1:1:1), 0.22% (1:2:3:4), 0.13% (1:8:8:8) in the default build and 0.09%, 0.09%, 0.49% in the reduced build. Engine busy 100% (default) and 99.76% (reduced). The worst tracking window finished 51,220 cycles after its close, against a 65,536-cycle epoch. Not yet measured on the whole design over 100 ms (see known issues). | `make fairness` |
-| T4: four-burst, 17-hypothesis combine within 20 ms of the last burst | Job time 36,096 cycles (80.2 µs) at R = 64 from the engine's formula, asserted on every four-burst 17-hypothesis job of the engine's unit test. Not measured at the top level under load. | `make test` (`acq_engine`) |
+| T1: Pd 0.9 at 1e-3 false alarms per map, four bursts combined at rates up to ±400 Hz/s, within 0.5 dB of the floating-point model | Met on the fixed-point model with the guard rows of every R and a grid offset per snapshot: 40.44 dB-Hz against 40.40 dB-Hz, +0.04 dB (R = 256, 17 hypotheses, grid offsets uniform in 0 to R - 1, 400 noise maps for the threshold, 200 signal trials at each of 15 C/N0 points, paired draws) | `make detection` |
+| T2: per-burst Doppler and timing RMS within 1.25 times the floating-point model's, 40 to 55 dB-Hz | Met on the fixed-point model: ratios 0.999 to 1.001 for timing and Doppler at 40, 45, 50 and 55 dB-Hz, 200 bursts each. Doppler RMS 288, 179, 94.8 and 48.8 Hz, which is 1.04, 1.15, 1.08 and 0.99 times the Cramér-Rao bound (3,515 Hz, 12.7 times the bound, at 40 dB-Hz with the earlier lag-1 estimator). Timing RMS 4.6, 3.2, 1.2 and 1.2 times its bound | `make accuracy` |
+| T3: each client's engine share within 5% of its weight over every 100 ms, no tracking window missed | Met on the scheduler RTL with behavioural engine, correlator and tracking models, one 100 ms window per weight set at R = 64: worst share error 0.04% (1:1:1:1), 0.22% (1:2:3:4), 0.13% (1:8:8:8) in the default build and 0.09%, 0.09%, 0.49% in the reduced build; the worst tracking window finished 51,220 cycles after its close, against a 65,536-cycle epoch (run before the latest scheduler, tracking and acquisition changes, and not repeated). Not measured on the whole design over 100 ms (see known issues). | `make fairness` |
+| T4: four-burst, 17-hypothesis combine within 20 ms of the last burst | Job time 36,096 cycles (80.2 µs) at R = 64 from the engine's formula, asserted on every four-burst 17-hypothesis job of the engine's unit test. Not measured on the whole design under load (see known issues). | `make test` (`acq_engine`) |
 
 The fixed-point model's bit-exact agreement with the RTL is shown by the
 model cases of `make test` (records compared word for word) and, for the
 acquisition engine, by every map cell, combined cell and peak list of the
 `acq_engine` unit tests.
 
-Timing at the ASAP7 slow corner, 2,222 ps, netlist timing before placement:
+### Timing
 
-| Unit alone (`make synth-units`) | Worst setup slack (ps) |
-|---|---|
-| `ctr_acq_engine` | +27.4 |
-| `ctr_correlator` | +98.4 |
-| `ctr_regs` | +61.7 |
-| `ctr_scheduler` | +16.2 |
-| `ctr_track` | +12.7 |
-| `ctr_channelizer` | +43.8 (before this round, not rerun) |
-| `ctr_dma` | +28.9 (before this round, not rerun) |
-| `ctr_wcapture` | +314.0 (before this round, not rerun) |
-| `ctr_wmem` | +840.0 (before this round, not rerun) |
+Netlist timing at the ASAP7 slow corner, 2,222 ps, before placement. Every
+unit that was reworked meets the clock alone: tracking bank +65.5 ps
+(+139.8 ps with the multiplier below), correlator +228.2 ps, scheduler
++100.2 ps, acquisition engine +27.4 ps (`make synth-ctr_track`, `make
+synth-ctr_correlator`, `make synth-ctr_scheduler`, `make
+synth-ctr_acq_engine`).
 
-The whole default design (`make synth`, after the second timing pass) has
-883,694 cells, 305,858 µm² and 471 RAM macros, with a worst setup slack of
--146.0 ps (+24.0 ps with the synthesis tool's layout estimate). The units
-that meet the clock alone miss it by small margins in the whole design:
-tracking bank -146.0 ps (a multiplier of the predictor), correlator
--72.5 ps, scheduler -57.5 ps, registers -20.1 ps (the ring tail range
-check) and channelizer -1.7 ps. Place and route, the equivalence check and
-the fast corner have not been run.
+The whole default design (`make synth`, this tree) has 934,160 cells,
+313,952 µm² and 471 RAM macros, with a worst setup slack of -222.8 ps
+(+57.9 ps with the synthesis tool's layout estimate) and 8 failing end
+points: the scheduler's snapshot epoch subtraction in the capture step
+(`u_scheduler.u_capture.step_q` to `epoch_q[23:20]` and its borrow, -222.8
+to -58.8 ps) and the channelizer's CIC gain multiplier (`n1_gain_q` to the
+multiplier's first digit products, -10.0 to -0.7 ps). Every other unit meets
+the clock in the whole design: acquisition engine +89.7 ps, correlator
++98.1 ps, tracking bank +185.6 ps, DMA +131.3 ps, registers +33.2 ps, sample
+ingest +82.3 ps, window capture +305.5 ps, window memory +717.5 ps. At the
+start of the latest changes the whole design was at -72.6 ps, with the worst paths
+in the sample ingest, the tracking bank's multipliers and the registers.
+
+Two effects make the whole design miss where the units meet. Synthesis of
+the flattened design builds plain adds of 20 to 48 bits as ripple chains, and
+it had merged the multiplier's carry-select pairs into one such chain across
+a 26-bit row (the same tracking cone timed +262 ps alone and -40.9 ps in the
+whole design). The multiplier now adds its rows and tree fields in
+parallel-prefix networks, and the tracking bank registers its digit
+products. The result also depends on the order in which synthesis meets the
+gates: cones that were not edited moved by up to 380 ps between three whole
+runs made during the latest changes (`u_ingest.accepted_q[47]` from `s_axis_tvalid_i`:
+-72.6, +85.8 and -295.5 ps), so a path with less than about 10% of the
+period in hand is not safe. The accepted-sample counter now counts in a
+16-bit and a 32-bit part, so the stream handshake only enables its adds. No
+path that crosses a unit boundary came within 228 ps of failing in these
+runs.
+
+### Layout
+
+`make pnr` lays out each unit of the design alone under the stock
+OpenROAD-flow-scripts on ASAP7, from one flow configuration
+(`syn/pnr/config.mk`) and one SDC (`syn/ctr.sdc`), with the unit as a make
+variable (`make pnr UNIT=ctr_dma`). Each unit is synthesized again with its
+register polarity kept, placed, given a clock tree, routed, and timed after
+extraction at the slow (WC) and fast (BC) corners against one 2,222 ps clock.
+The routed netlist is then proven equal to the unit's RTL by the equivalence
+checker in two steps: the netlist that the layout read against the RTL, then
+the routed netlist against that netlist, register by register.
+`syn/pnr_check.py` reads the figures and fails a unit on an unrouted net, a
+router violation, a negative setup or hold slack at either corner, a failed
+or missing equivalence result, or a report line it cannot read. The tools
+and their versions are in `tools/README.rst`.
+
+Every unit is laid out whole except the acquisition engine (166,370 cells
+and 372 register files whole), which is laid out in the reduced build,
+`COMBINE_EN=0`, and proven equal to its RTL in that build. The whole
+acquisition engine has not been laid out, for lack of time.
+The other units have no parameter that sets their size (channel and slot
+counts are package constants).
+
+| Unit | Build | Cells | Area (µm²) | Macros | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Router violations | Equivalence | Measured by |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `ctr_dma` | default | 12,115 | 2,570 | 4 | +287.3 | +56.8 | +842.9 | +4.5 | 0 | proved | `make pnr UNIT=ctr_dma` |
+| `ctr_wmem` | default | 13,148 | 49,184 | 71 | +345.1 | +13.4 | +887.2 | +10.8 | 0 | proved | `make pnr UNIT=ctr_wmem` |
+| `ctr_regs` | default | 134,827 | 17,803 | 0 | +107.7 | +54.0 | +631.4 | +2.1 | 0 | proved | `make pnr UNIT=ctr_regs` |
+| `ctr_wcapture` | default | 140,786 | 18,630 | 0 | +210.7 | +59.7 | +621.8 | +4.6 | 0 | proved | `make pnr UNIT=ctr_wcapture` |
+| `ctr_scheduler` | default | 117,458 | 17,408 | 11 | +155.2 | +56.6 | +581.8 | +1.7 | 0 | proved | `make pnr UNIT=ctr_scheduler` |
+| `ctr_acq_engine` | `COMBINE_EN=0` | 81,412 | 17,924 | 28 | +277.4 | +66.3 | +1,078.7 | +12.1 | 0 | proved | `make pnr UNIT=ctr_acq_engine` |
+| `ctr_correlator` | default | 222,947 | 28,035 | 0 | +485.3 | +86.2 | +924.6 | +14.6 | 0 | proved | `make pnr UNIT=ctr_correlator` |
+| `ctr_channelizer` | default | 319,916 | 43,758 | 4 | +298.4 | +74.2 | +1,021.1 | +4.6 | 0 | proved | `make pnr UNIT=ctr_channelizer` |
+| `ctr_track` | default | 649,415 | 80,037 | 9 | +136.1 | +56.7 | +609.0 | +8.5 | 0 | proved | `make pnr UNIT=ctr_track` |
+
+Cells are counted after layout, without fillers, taps and decaps, so they
+include the clock tree and the hold buffers. Most of the growth over the
+synthesized netlist is hold buffers (the correlator grew from 130,706 cells
+to 222,947, the channelizer from 175,477 to 319,916 and the tracking bank
+from 292,087 to 649,415). The area is that of all cells and macros.
+
+The correlator, the channelizer and the tracking bank ran with the committed
+settings, with `make pnr-unit-UNIT PNR_CORES=3 SYNTH_THREADS=3`. The
+correlator and the channelizer took 9.7 and 11.2 minutes of layout on 3
+cores while the machine carried a load of about 30 on 8 cores. The tracking
+bank's layout stopped after 15 minutes, when the disk filled as its global
+route was written, and went on with `make pnr-resume-ctr_track
+PNR_CORES=3`, which redid the global route and finished in 9 minutes. Its
+equivalence then ran with `make pnr-eq-ctr_track PNR_CORES=3`.
+
+Of the earlier rows only `ctr_acq_engine` (redone from its placement) ran
+with all the committed layout settings. The others ran at a
+hold margin of 5 ps (now 20 ps), `ctr_wmem` and `ctr_regs` ran without the
+hold repair after the clock tree, the DMA's pin-edge block started at the pin
+ends (now 8 nm past them), and the scheduler's detailed routing, stopped by
+mistake, was redone from its global route. The equivalence step of every row
+was run again with the committed two-step check (`make pnr-eq-UNIT
+PNR_CORES=3`) on the layouts in the table.
+
+The synthesized whole design (`make synth`, 882,593 cells, 471 macros) passes
+`regs_reset` in the simulator from unknown values, with the ASAP7 cell
+models and the testbench's own RAM macro models (`make gate-sim`, 63 s).
+After the first reset every control output (`s_axis_tready_o`, `pready_o`,
+`pslverr_o`, the AXI valids and `bready`, both interrupts) stayed known in
+every cycle. A netlist with `irq_mgmt_o` cut from its driver failed the same
+run, so the check does fire. The warm tracking case (`make gate-sim
+GATE_TESTS= GATE_CASES=track_warm`) was stopped after 35 minutes on the
+loaded machine (6.5 minutes of processor time) before its first progress
+line at 16,384 of 185,883 samples, so it does not fit a session.
+
+The layouts were made from the RTL as it stood before the latest changes
+to the tracking bank, the correlator, the scheduler, the registers and the
+acquisition engine, because the flow was built beside those changes. `make
+pnr` has not been rerun on this tree, and `make pnr` over all units has not
+run in one call: each unit ran on its own, then `make pnr-check` over all of
+them.
+
+### Proofs, coverage and deliberate faults
 
 Proofs (`make formal`, in CI): the ring invariants of the DMA (every record
 written once or counted as dropped, HEAD within TAIL plus the ring size, no
 write outside the ring, at most four bursts per client) and the correlator's
 tracking-first reservation are proved unbounded; record order on the bus is
 proved to depth 12, and the buffer pool's quota and no-double-grant checks to
-depth 14.
+depth 14. Their concurrent twins run in every top-level simulation and in
+the correlator, DMA and window unit tests.
 
-Coverage (`make coverage`, in CI, over every unit test, the directed
-top-level tests and two model cases on both builds): 98.9% of lines (5,052
-of 5,106) and 98.2% of branches (5,814 of 5,920) of the RTL, with 13 of the
-14 cover points hit. Three files stay below 90% on their own and one cover
-point is missed; they are listed with their reasons in
-`dv/coverage/known_misses.txt` and below.
+Coverage (`make coverage`, in CI, over every unit test, the short directed
+top-level tests and three model cases on both builds): the last complete
+run, before the latest changes, gave 98.9% of lines and 98.2% of branches of
+the RTL; the files that
+were below 90% on their own (`ctr_mult.sv`, `ctr_ram_sp.sv`, `ctr_top.sv`)
+are now covered apart from exclusions with their reasons
+(`dv/coverage/exclusions.txt`). The cover point `OfferQueueOverflow` is
+listed as a miss in `dv/coverage/known_misses.txt`. A coverage run of this
+tree was started beside the CI run below but had not finished when this was
+written, so no coverage figure of this tree is given.
+
+Deliberate test faults (`make mutants` and `make mutant-proofs`, in CI): of
+the 30 in `dv/mutants/mutants.tsv`, 22 are killed by their tests, M06 and
+M26 are proved equivalent by Yosys equivalence scripts of the window capture
+and of the tracking bank with their other blocks cut out, M09, M12, M15 and
+M21 by eqy, and M18 is waived on its argument (the one waiver). M22 is open,
+with its reason in the table.
+
+CI time. `make ci` on 8 jobs, from a clean clone with an empty home
+(`.ci/run`), on this 8-core machine while it also carried other layout and
+simulation work (load average 15 to 37): lint, elab, the model self-tests
+and the proofs took 2.3 minutes side by side. Of the 175 simulations, 174
+passed within 61 minutes and none failed; the last, whose worker's simulator
+cache had lost its linked code, was still running after 27 minutes when the
+run was left (the model cases now have a wall-clock guard of an hour). The
+six mutant proofs ran beside them and all passed (M12 in about 28 minutes).
+The coverage and mutant steps of that run were not waited for: the deliberate
+faults were rerun unit by unit on the final RTL instead, and a separate
+coverage run of this tree did not finish. `make ci` with `JOBS=2` has not
+been timed. The per-test wall times of this run, measured under that load and
+now in `dv/tests/durations.txt`, add up to 428 minutes, so the 100-minute
+aim for two jobs is not shown.
 
 ## Known issues
 
 Each line is a failing test, a missed target, a weakness or a part not
 built, with its reason.
 
-- Timing: the whole design misses 450 MHz by 146.0 ps after the second of
-  the two closure passes (figures above), although every reworked unit meets
-  it alone. The misses are thin multiplier and compare paths that move by
-  tens of picoseconds between synthesis runs.
-- `make pnr` (place and route, equivalence of the routed netlist, gate-level
-  start from X) does not exist yet.
+- Timing: the whole design misses 450 MHz by 222.8 ps at 8 end points
+  after two closure attempts (figures above): the scheduler's
+  snapshot epoch subtraction, a 24-bit subtract behind the capture step
+  decode, and the channelizer's CIC gain multiplier (-10.0 ps). The 10%
+  margin for wires and clock skew is not reached. Whole runs move unedited
+  cones by up to 380 ps, so paths with little slack can fail in a later run.
+- Layout (`make pnr`): every unit passes alone, but from the RTL before the
+  latest changes to the tracking bank, correlator, scheduler, registers and
+  acquisition engine, and not in one `make pnr` call; it has not been rerun
+  on this tree. The acquisition engine is laid out only in the reduced build
+  (`COMBINE_EN=0`). Unit input ports miss hold alone by about the clock
+  tree's latency, and the hold repair closes this with buffers the whole chip
+  would not need (336,680 in the tracking bank). The register file macros
+  need routing obstructions beside their pin edge
+  (`syn/pnr/macro_access.tcl`).
 - T3 and T4 are not measured on the whole design over 100 ms windows. `make
-  load` runs the load scenario (24 tracked channels, four clients saturating
-  the engine with four-burst, 17-hypothesis searches), but the simulator ran
-  at about 3,700 cycles per second on this design, so a 100 ms window (45
-  million cycles) takes hours, and the Verilator build of the load run did
-  not finish compiling. The only run was one shortened window of 65,536
-  samples (2.33 ms) at 1:2:3:4, with the engine 99.83% busy, no window
-  missed and no drop. With 29 jobs in that window one job is 3.4% of a
-  share, so it says nothing about T3.
+  load` now reports the worst share error over every 100 ms window in 1 ms
+  steps and the spread of T4, but the simulator runs the 24-channel top
+  level at about 4,000 to 8,000 cycles per second on a model case (one
+  100 ms window is 45 million cycles), and the Verilator build of the load
+  run (`make load-verilator`) was stopped before its C++ was written because
+  the machine was shared. The only whole-design run is a shortened one of
+  65,536 samples (2.33 ms) at 1:2:3:4: engine 99.83% busy, no window missed,
+  no drop, no capture job finished inside the window, so it says nothing
+  about T3 or T4.
 - `make fairness` ran one 100 ms window per weight set, not the two that its
-  default asks for, because the simulator restarted the longer runs.
-- Acquisition: a combined peak on row 63, and in one noise draw on row 0,
-  fails its verification as an edge result, so no hand-off follows and a
-  channel whose satellite sits at the edge of the window can stay in
-  acquisition (`case_combine_edge_rows`, which matches the model).
-  Verifying over the snapshot's guard rows would remove it.
-- Acquisition: with grid offsets the guard rows cover 2,176 instead of 2,304
-  input samples, so over a 3 s span bins near ±40 kHz can be partial below
-  about 1.55 GHz when two snapshots' grid offsets differ by nearly R.
-- Tracking: the jerk term always takes 1/8 of the rate correction, so a step
-  response decays by only about 0.87 per period in its tail, and a
-  frequency step above P / 2.25 frequency words wraps the rate word (about
-  95 Hz at the shortest period). At the shortest period with the gains that
-  remove a step in one period, the tracked rate is noisy at 50 dB-Hz
-  (`case_rate_gain_shift`).
+  default asks for, and was not rerun after the latest scheduler changes.
 - Per-burst timing from one burst is 4.6 times the Cramér-Rao bound at
-  40 dB-Hz in both the fixed-point and floating-point models (`make
-  accuracy`), a property of the interpolation on three magnitudes.
-- The reference model does not model searches over retained snapshot
-  sets, so no model case issues a retained-set command.
-- Deliberate test faults (`make mutants`, in CI): of the 30 in
-  `dv/mutants/mutants.tsv`, M06 and M18 are waived and M09, M12, M15 and M21
-  are proved equivalent, with their reasons in the table. M22 and M26 are
-  believed equivalent, but their equivalence runs had not finished when they
-  were stopped, so they are listed as open and do not fail CI.
+  40 dB-Hz and 3.2 times at 45 dB-Hz in both models (`make accuracy`). At
+  these C/N0 the error comes from noise peaks chosen over the true peak, not
+  from the interpolation.
+- The scheduler's queue-full offer skips are counted inside the scheduler
+  only, so no register shows them, and a channel whose offers meet a full
+  offer queue does not become a waiting channel. In
+  `offer_queue_overflow.reduced` channels 16 to 23 completed their first job
+  two rounds after channels 0 to 7; the specification gives no bound for
+  such a channel.
+- Review findings not fixed (`doc/design_review.rst`): a snapshot at R = 256
+  can miss its epoch when 16 tracking windows and a verification job come
+  just before it (MR-1); from 55 unsettled windows after an enable the first
+  settled window can start before its filters have refilled (MR-2); a
+  hand-off search over more than about 140 periods can hold the result
+  stream past the update epoch (MR-5).
+- With the search centre away from 0, bins more than 40 kHz from the centre
+  can be partial over a 3 s span at 1.5 GHz; the guard covers ±40 kHz around
+  the centre.
+- The pole placement of the predictor's gains holds for periods below
+  2^31 samples (76 s); the `PERIOD` register accepts longer ones.
+- The reference model does not model searches over retained snapshot sets,
+  so no model case issues a retained-set command; the directed tests
+  `sched_set_fences` and `sched_capture_first` check them without records.
+- Deliberate test faults: M22 survives without a killing test or a proof
+  (the scheduler alone sees closes of slots it never opened, so a proof needs
+  the window capture's promise as an assumption), and M18 is waived on its
+  argument. The eqy proofs of M12 and M15 took over 30 minutes on a loaded
+  machine, and `make mutant-proofs` allows each an hour.
 - The buffer pool's quota proof is bounded (depth 14), and the correlator
   proof cuts the datapath and bounds jobs at 8 cycles.
-- No top-level test wraps the 48-bit sample counter; `sample_count_carry`
-  covers the 32-bit carry and the window unit test covers the wrap.
-- Coverage: `ctr_mult.sv` (76.6% of lines, 73.5% of branches),
-  `ctr_ram_sp.sv` (85.7% of branches) and `ctr_top.sv` (80.0% of branches)
-  are below 90% on their own, and the cover point `OfferQueueOverflow` is
-  never hit, because no test overflows the scheduler's window offer queue.
-  The uncovered lines have not been analysed for exclusions yet. These
-  misses are listed in `dv/coverage/known_misses.txt` and do not fail CI;
-  the design total must still reach 90%.
-- Coverage in CI runs only the directed top-level tests and two model cases;
-  `make coverage COVERAGE_TOP=.` over every top-level test has not been run.
-- Not every test has been run under Verilator: the unit tests, the directed
-  top-level tests and two model cases pass there (the coverage run); the
-  other top-level tests have been run only in the simulator.
-- CI is far above its half-hour aim. One `.ci/run` on 8 jobs took 67
-  minutes up to the end of coverage: about 3 minutes for lint, elab, the
-  model self-tests and the proofs side by side, 37 minutes for the 151
-  simulations and 27 minutes for coverage (each top-level Verilator build
-  takes about 13 minutes, and a model case about 15 minutes with coverage).
-  Its mutant step was not reached in that run; the mutants, run on their
-  own on 3 jobs, took under 10 minutes. The longest simulations are `sched_capture_first.default`
-  (687 s), `sched_cold_quota.default` (428 s) and `warm_no_signal.default`
-  (423 s).
+- Coverage in CI runs every unit test, the short directed top-level tests
+  and three model cases; `make coverage COVERAGE_TOP=.` over every
+  top-level test has not been run.
+- The cover point `OfferQueueOverflow` is not in the coverage set: the test
+  written to hit it, `offer_queue_overflow`, passes in the simulator, but
+  its coverage run had not finished, so the hit is not confirmed and the
+  point stays listed in `dv/coverage/known_misses.txt`. The test cannot
+  check the skip itself, because no register shows it.
+- Not every test has been run under Verilator: the unit tests and the
+  top-level tests of the coverage set pass there; the other top-level tests
+  have been run only in the simulator.
+- Simulation speed: no change to the design made the top level faster in the
+  simulator, because its cost follows the compiled code it has linked rather
+  than the activity (`tools/README.rst`). The gains come from one image per
+  build, a simulator cache per runner worker and a smaller testbench
+  coroutine under Verilator.
+- The gate-level run of a warm tracking case on the synthesized netlist
+  (`make gate-sim`) did not finish within a session; only `regs_reset` has
+  run on the netlist.
+- CI time: the half-hour aim on 8 jobs is not shown and the 100-minute aim
+  with `JOBS=2` has not been timed. The only clean-clone run of this tree
+  shared the machine with other work, and its simulations alone took over an
+  hour on 8 jobs (figures above). A worker whose simulator cache loses its
+  linked code runs several times slower, which makes run times uneven.
