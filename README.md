@@ -242,7 +242,7 @@ every cycle. A netlist with `irq_mgmt_o` cut from its driver failed the same
 run, so the check does fire. The warm tracking case (`make gate-sim
 GATE_TESTS= GATE_CASES=track_warm`) was stopped after 35 minutes on the
 loaded machine (6.5 minutes of processor time) before its first progress
-line at 16,384 of 185,883 samples, so it does not fit a session.
+line at 16,384 of 185,883 samples, so it was not run to the end.
 
 The layouts were made from the RTL as it stood before the latest changes
 to the tracking bank, the correlator, the scheduler, the registers and the
@@ -374,7 +374,7 @@ built, with its reason.
   build, a simulator cache per runner worker and a smaller testbench
   coroutine under Verilator.
 - The gate-level run of a warm tracking case on the synthesized netlist
-  (`make gate-sim`) did not finish within a session; only `regs_reset` has
+  (`make gate-sim`) was stopped before its end; only `regs_reset` has
   run on the netlist.
 - CI time: the half-hour aim on 8 jobs is not shown and the 100-minute aim
   with `JOBS=2` has not been timed. The only clean-clone run of this tree
