@@ -365,6 +365,11 @@ built, with its reason.
   its coverage run had not finished, so the hit is not confirmed and the
   point stays listed in `dv/coverage/known_misses.txt`. The test cannot
   check the skip itself, because no register shows it.
+- Coverage of `rtl/ctr_top.sv` is not known after the held scheduler abort
+  was added: its branches are reached only when a scheduler abort meets a
+  tracking abort in the same cycle, which no test of the coverage set is
+  known to cause. The file is listed in `dv/coverage/known_misses.txt`, so a
+  miss there is reported without failing CI.
 - Not every test has been run under Verilator: the unit tests and the
   top-level tests of the coverage set pass there; the other top-level tests
   have been run only in the simulator.
