@@ -282,16 +282,16 @@ with its reason in the table.
 CI time. `make ci` on 8 jobs, from a clean clone with an empty home
 (`.ci/run`), on this 8-core machine while it also carried other layout and
 simulation work (load average 15 to 37): lint, elab, the model self-tests
-and the proofs took 2.3 minutes side by side. Of the 175 simulations, 174
-passed within 61 minutes and none failed; the last, whose worker's simulator
-cache had lost its linked code, was still running after 27 minutes when the
-run was left (the model cases now have a wall-clock guard of an hour). The
-six mutant proofs ran beside them and all passed (M12 in about 28 minutes).
-The coverage and mutant steps of that run were not waited for: the deliberate
+and the proofs took 2.3 minutes side by side. All 175 simulations passed,
+in 72 minutes; the last, `case_lock_loss_reacquisition.default`, took 30
+minutes on a worker whose simulator cache had lost its linked code, just
+inside its wall-clock guard (the model cases now have an hour). The six
+mutant proofs ran beside them and all passed (M12 in about 28 minutes). The
+coverage and mutant steps of that run were not waited for: the deliberate
 faults were rerun unit by unit on the final RTL instead, and a separate
 coverage run of this tree did not finish. `make ci` with `JOBS=2` has not
 been timed. The per-test wall times of this run, measured under that load and
-now in `dv/tests/durations.txt`, add up to 428 minutes, so the 100-minute
+now in `dv/tests/durations.txt`, add up to 458 minutes, so the 100-minute
 aim for two jobs is not shown.
 
 ## Known issues
@@ -383,6 +383,6 @@ built, with its reason.
   run on the netlist.
 - CI time: the half-hour aim on 8 jobs is not shown and the 100-minute aim
   with `JOBS=2` has not been timed. The only clean-clone run of this tree
-  shared the machine with other work, and its simulations alone took over an
-  hour on 8 jobs (figures above). A worker whose simulator cache loses its
+  shared the machine with other work, and its simulations alone took 72
+  minutes on 8 jobs (figures above). A worker whose simulator cache loses its
   linked code runs several times slower, which makes run times uneven.
