@@ -92,10 +92,8 @@ module ctr_mult #(
     generate_bits  = a & b;
     propagate_bits = a ^ b;
     for (int span = 1; span < ROW_W; span = 2 * span) begin
-      for (int i = ROW_W - 1; i >= span; i--) begin
-        generate_bits[i]  = generate_bits[i] | (propagate_bits[i] & generate_bits[i-span]);
-        propagate_bits[i] = propagate_bits[i] & propagate_bits[i-span];
-      end
+      generate_bits = generate_bits | (propagate_bits & (generate_bits << span));
+      propagate_bits = propagate_bits & ((propagate_bits << span) | ((row_t'(1) << span) - row_t'(1)));
     end
     return (a ^ b) ^ {generate_bits[ROW_W-2:0], 1'b0};
   endfunction
@@ -112,10 +110,8 @@ module ctr_mult #(
     generate_bits  = a & b;
     propagate_bits = a ^ b;
     for (int span = 1; span < FIELD_W; span = 2 * span) begin
-      for (int i = FIELD_W - 1; i >= span; i--) begin
-        generate_bits[i]  = generate_bits[i] | (propagate_bits[i] & generate_bits[i-span]);
-        propagate_bits[i] = propagate_bits[i] & propagate_bits[i-span];
-      end
+      generate_bits = generate_bits | (propagate_bits & (generate_bits << span));
+      propagate_bits = propagate_bits & ((propagate_bits << span) | ((FIELD_W'(1) << span) - FIELD_W'(1)));
     end
     return (a ^ b) ^ {generate_bits[FIELD_W-2:0], 1'b0};
   endfunction

@@ -14,30 +14,22 @@ module ctr_track_sum #(
   // Generate and propagate of each span, the carry in taken as bit -1
   // The network is written out because synthesis maps an add operator to a
   // ripple chain wherever the stage still meets the clock, which leaves no
-  // margin. The last level's propagate is left unused.
-  // verilator lint_off UNUSEDSIGNAL
-  logic [LEVELS:0][WIDTH:0] span_generate;
-  logic [LEVELS:0][WIDTH:0] span_propagate;
-  // verilator lint_on UNUSEDSIGNAL
+  // margin. Each level works on whole vectors, and the bits below the span
+  // keep their values.
+  logic [WIDTH:0] span_generate;
+  logic [WIDTH:0] span_propagate;
 
-  assign span_generate[0]  = {a_i & b_i, carry_i};
-  assign span_propagate[0] = {a_i ^ b_i, 1'b0};
-
-  // Combine spans of doubling length
-  for (genvar l = 0; l < LEVELS; l++) begin : g_level
-    for (genvar i = 0; i <= WIDTH; i++) begin : g_bit
-      if (i >= (1 << l)) begin : g_combine
-        assign span_generate[l+1][i] = span_generate[l][i] |
-            (span_propagate[l][i] & span_generate[l][i-(1<<l)]);
-        assign span_propagate[l+1][i] = span_propagate[l][i] & span_propagate[l][i-(1<<l)];
-      end else begin : g_keep
-        assign span_generate[l+1][i]  = span_generate[l][i];
-        assign span_propagate[l+1][i] = span_propagate[l][i];
-      end
+  always_comb begin
+    span_generate  = {a_i & b_i, carry_i};
+    span_propagate = {a_i ^ b_i, 1'b0};
+    for (int l = 0; l < LEVELS; l++) begin
+      span_generate = span_generate | (span_propagate & (span_generate << (1 << l)));
+      span_propagate = span_propagate &
+          ((span_propagate << (1 << l)) | (((WIDTH + 1)'(1) << (1 << l)) - (WIDTH + 1)'(1)));
     end
   end
 
   // Sum bits from the carries into each bit
-  assign sum_o = span_propagate[0][WIDTH:1] ^ span_generate[LEVELS][WIDTH-1:0];
+  assign sum_o = (a_i ^ b_i) ^ span_generate[WIDTH-1:0];
 
 endmodule
