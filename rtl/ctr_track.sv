@@ -325,8 +325,11 @@ module ctr_track
     end
   end
 
+  // Load the entry only with a token, for the same reason as the skid register
   always_ff @(posedge clk_i) begin
-    entry_q <= skid_token;
+    if (skid_valid_q) begin
+      entry_q <= skid_token;
+    end
   end
 
   always_comb begin

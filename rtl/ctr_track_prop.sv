@@ -550,6 +550,9 @@ module ctr_track_prop
   end
 
   // Pipeline registers
+  // A stage loads only behind a valid token and otherwise holds, so the wide
+  // token registers do not toggle while the bank is idle. The fields of a stage
+  // are used only while its valid is high, so a held token changes no result.
   for (genvar s = 1; s <= LAST; s++) begin : g_stage
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -560,7 +563,9 @@ module ctr_track_prop
     end
 
     always_ff @(posedge clk_i) begin
-      tok_q[s] <= tok_d[s];
+      if (valid_q[s-1]) begin
+        tok_q[s] <= tok_d[s];
+      end
     end
   end
 
