@@ -217,16 +217,11 @@ module ctr_mult #(
 
       // Form the rows, the sign row and column inverted
       for (genvar r = 0; r < Y_BITS; r++) begin : g_pp
+        localparam logic [X_BITS-1:0] SIGN_BIT = (X_BITS)'(1) << (X_BITS - 1);
+        localparam logic [X_BITS-1:0] INVERT = (r == Y_BITS - 1) ? ~SIGN_BIT : SIGN_BIT;
         logic [X_BITS-1:0] bits;
 
-        for (genvar q = 0; q < X_BITS; q++) begin : g_bit
-          if ((q == X_BITS - 1) != (r == Y_BITS - 1)) begin : g_invert
-            assign bits[q] = !(x_digit[i][q] && y_digit[j][r]);
-          end else begin : g_plain
-            assign bits[q] = x_digit[i][q] && y_digit[j][r];
-          end
-        end
-
+        assign bits = (x_digit[i] & {X_BITS{y_digit[j][r]}}) ^ INVERT;
         assign csa[0][r] = row_t'(bits) << r;
       end
 
@@ -288,8 +283,12 @@ module ctr_mult #(
   for (genvar l = 0; l < LEVELS; l++) begin : g_level
     for (genvar t = 0; t < level_terms(l + 1); t++) begin : g_term
       if (2 * t + 1 < level_terms(l)) begin : g_add
+        node_t sum;
+
+        assign sum = add_nodes(tree_q[l][2*t], tree_q[l][2*t+1]);
+
         always_ff @(posedge clk_i) begin
-          tree_q[l+1][t] <= add_nodes(tree_q[l][2*t], tree_q[l][2*t+1]);
+          tree_q[l+1][t] <= sum;
         end
       end else begin : g_pass
         always_ff @(posedge clk_i) begin
@@ -305,12 +304,16 @@ module ctr_mult #(
   assign carry_q[0] = tree_q[LEVELS][0];
 
   for (genvar r = 1; r < SEGMENTS; r++) begin : g_carry
+    node_t carry;
+
+    always_comb begin
+      carry = carry_q[r-1];
+      carry[r-1] = FIELD_W'(carry_q[r-1][r-1][SEGMENT_W-1:0]);
+      carry[r] = add_fields(carry_q[r-1][r], FIELD_W'(carry_q[r-1][r-1][FIELD_W-1:SEGMENT_W]));
+    end
+
     always_ff @(posedge clk_i) begin
-      carry_q[r] <= carry_q[r-1];
-      carry_q[r][r-1] <= FIELD_W'(carry_q[r-1][r-1][SEGMENT_W-1:0]);
-      carry_q[r][r] <= add_fields(
-          carry_q[r-1][r], FIELD_W'(carry_q[r-1][r-1][FIELD_W-1:SEGMENT_W])
-      );
+      carry_q[r] <= carry;
     end
   end
 
