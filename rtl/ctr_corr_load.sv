@@ -119,15 +119,18 @@ module ctr_corr_load
     end
   end
 
+  // Hold every stage while no word passes
   always_ff @(posedge clk_i) begin
-    look_word_q <= returned_q;
-    look_sample_q[0] <= rd_data_i[31:0];
-    look_sample_q[1] <= rd_data_i[63:32];
-    for (int unsigned h = 0; h < 2; h++) begin
-      look_quarter_q[h] <= look_phase[h][7:6];
-      for (int unsigned k = 0; k < QUARTERS; k++) begin
-        look_cos_q[h][k] <= ctr_tables_pkg::rotation_cos({2'(k), look_phase[h][5:0]});
-        look_sin_q[h][k] <= ctr_tables_pkg::rotation_sin({2'(k), look_phase[h][5:0]});
+    if (rd_data_valid_i && active_q) begin
+      look_word_q <= returned_q;
+      look_sample_q[0] <= rd_data_i[31:0];
+      look_sample_q[1] <= rd_data_i[63:32];
+      for (int unsigned h = 0; h < 2; h++) begin
+        look_quarter_q[h] <= look_phase[h][7:6];
+        for (int unsigned k = 0; k < QUARTERS; k++) begin
+          look_cos_q[h][k] <= ctr_tables_pkg::rotation_cos({2'(k), look_phase[h][5:0]});
+          look_sin_q[h][k] <= ctr_tables_pkg::rotation_sin({2'(k), look_phase[h][5:0]});
+        end
       end
     end
   end
@@ -148,11 +151,41 @@ module ctr_corr_load
   end
 
   always_ff @(posedge clk_i) begin
-    take_word_q   <= look_word_q;
-    take_sample_q <= look_sample_q;
-    for (int unsigned h = 0; h < 2; h++) begin
-      take_cos_q[h] <= look_cos_q[h][look_quarter_q[h]];
-      take_sin_q[h] <= look_sin_q[h][look_quarter_q[h]];
+    if (look_valid_q) begin
+      take_word_q   <= look_word_q;
+      take_sample_q <= look_sample_q;
+      for (int unsigned h = 0; h < 2; h++) begin
+        take_cos_q[h] <= look_cos_q[h][look_quarter_q[h]];
+        take_sin_q[h] <= look_sin_q[h][look_quarter_q[h]];
+      end
+    end
+  end
+
+  // Carry the word index alongside the products
+  logic               pipe_valid_q[PAIR_LATENCY];
+  logic [WORDS_W-1:0] pipe_word_q [PAIR_LATENCY];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned s = 0; s < PAIR_LATENCY; s++) begin
+        pipe_valid_q[s] <= 1'b0;
+      end
+    end else begin
+      pipe_valid_q[0] <= take_valid_q;
+      for (int unsigned s = 1; s < PAIR_LATENCY; s++) begin
+        pipe_valid_q[s] <= pipe_valid_q[s-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take_valid_q) begin
+      pipe_word_q[0] <= take_word_q;
+    end
+    for (int unsigned s = 1; s < PAIR_LATENCY; s++) begin
+      if (pipe_valid_q[s-1]) begin
+        pipe_word_q[s] <= pipe_word_q[s-1];
+      end
     end
   end
 
@@ -215,8 +248,10 @@ module ctr_corr_load
 
     // Add the products with the rounding half
     always_ff @(posedge clk_i) begin
-      sum_i_q <= SUM_W'(i_cos) + SUM_W'(q_sin) + SUM_W'(1 << (ROTATION_SHIFT - 1));
-      sum_q_q <= SUM_W'(q_cos) - SUM_W'(i_sin) + SUM_W'(1 << (ROTATION_SHIFT - 1));
+      if (pipe_valid_q[MULT_LATENCY-1]) begin
+        sum_i_q <= SUM_W'(i_cos) + SUM_W'(q_sin) + SUM_W'(1 << (ROTATION_SHIFT - 1));
+        sum_q_q <= SUM_W'(q_cos) - SUM_W'(i_sin) + SUM_W'(1 << (ROTATION_SHIFT - 1));
+      end
     end
 
     // Shift and saturate to the sample width
@@ -224,8 +259,10 @@ module ctr_corr_load
     assign shifted_q = sum_q_q >>> ROTATION_SHIFT;
 
     always_ff @(posedge clk_i) begin
-      rotated[h].i <= saturate(shifted_i);
-      rotated[h].q <= saturate(shifted_q);
+      if (pipe_valid_q[MULT_LATENCY]) begin
+        rotated[h].i <= saturate(shifted_i);
+        rotated[h].q <= saturate(shifted_q);
+      end
     end
   end
 
@@ -238,30 +275,6 @@ module ctr_corr_load
     end
     return value[SAMPLE_W-1:0];
   endfunction
-
-  // Carry the word index alongside the products
-  logic               pipe_valid_q[PAIR_LATENCY];
-  logic [WORDS_W-1:0] pipe_word_q [PAIR_LATENCY];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned s = 0; s < PAIR_LATENCY; s++) begin
-        pipe_valid_q[s] <= 1'b0;
-      end
-    end else begin
-      pipe_valid_q[0] <= take_valid_q;
-      for (int unsigned s = 1; s < PAIR_LATENCY; s++) begin
-        pipe_valid_q[s] <= pipe_valid_q[s-1];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    pipe_word_q[0] <= take_word_q;
-    for (int unsigned s = 1; s < PAIR_LATENCY; s++) begin
-      pipe_word_q[s] <= pipe_word_q[s-1];
-    end
-  end
 
   assign pair_valid_o = pipe_valid_q[PAIR_LATENCY-1];
   assign pair_index_o = {pipe_word_q[PAIR_LATENCY-1], 1'b0};

@@ -142,7 +142,9 @@ module ctr_corr_segments
   end
 
   always_ff @(posedge clk_i) begin
-    read_shift_q <= read_base[3:0];
+    if (seq_valid_q) begin
+      read_shift_q <= read_base[3:0];
+    end
   end
 
   // Carry the segment tags down the adder tree
@@ -164,14 +166,19 @@ module ctr_corr_segments
     end
   end
 
+  // Hold every stage while no segment passes
   always_ff @(posedge clk_i) begin
-    meta_step_q[0] <= seq_step_q;
-    meta_segment_q[0] <= seq_segment_q;
-    meta_last_q[0] <= seq_last;
+    if (seq_valid_q) begin
+      meta_step_q[0] <= seq_step_q;
+      meta_segment_q[0] <= seq_segment_q;
+      meta_last_q[0] <= seq_last;
+    end
     for (int unsigned s = 1; s < META_STAGES; s++) begin
-      meta_step_q[s] <= meta_step_q[s-1];
-      meta_segment_q[s] <= meta_segment_q[s-1];
-      meta_last_q[s] <= meta_last_q[s-1];
+      if (meta_valid_q[s-1]) begin
+        meta_step_q[s] <= meta_step_q[s-1];
+        meta_segment_q[s] <= meta_segment_q[s-1];
+        meta_last_q[s] <= meta_last_q[s-1];
+      end
     end
   end
 
@@ -179,8 +186,10 @@ module ctr_corr_segments
   iq_t samples_q[SEGMENT_LEN];
 
   always_ff @(posedge clk_i) begin
-    for (int unsigned j = 0; j < SEGMENT_LEN; j++) begin
-      samples_q[j] <= bank_data[4'(j)+read_shift_q];
+    if (meta_valid_q[0]) begin
+      for (int unsigned j = 0; j < SEGMENT_LEN; j++) begin
+        samples_q[j] <= bank_data[4'(j)+read_shift_q];
+      end
     end
   end
 
@@ -201,15 +210,17 @@ module ctr_corr_segments
       localparam int unsigned J = SAMPLES_PER_SYMBOL * m + n;
 
       always_ff @(posedge clk_i) begin
-        if (!active) begin
-          term_i_q[J] <= '0;
-          term_q_q[J] <= '0;
-        end else if (positive) begin
-          term_i_q[J] <= TERM_W'(samples_q[J].i);
-          term_q_q[J] <= TERM_W'(samples_q[J].q);
-        end else begin
-          term_i_q[J] <= -TERM_W'(samples_q[J].i);
-          term_q_q[J] <= -TERM_W'(samples_q[J].q);
+        if (meta_valid_q[1]) begin
+          if (!active) begin
+            term_i_q[J] <= '0;
+            term_q_q[J] <= '0;
+          end else if (positive) begin
+            term_i_q[J] <= TERM_W'(samples_q[J].i);
+            term_q_q[J] <= TERM_W'(samples_q[J].q);
+          end else begin
+            term_i_q[J] <= -TERM_W'(samples_q[J].i);
+            term_q_q[J] <= -TERM_W'(samples_q[J].q);
+          end
         end
       end
     end
@@ -221,16 +232,20 @@ module ctr_corr_segments
 
   for (genvar k = 0; k < SEGMENT_LEN / 2; k++) begin : g_level0
     always_ff @(posedge clk_i) begin
-      tree_i_q[0][k] <= SEG_W'(term_i_q[2*k]) + SEG_W'(term_i_q[2*k+1]);
-      tree_q_q[0][k] <= SEG_W'(term_q_q[2*k]) + SEG_W'(term_q_q[2*k+1]);
+      if (meta_valid_q[2]) begin
+        tree_i_q[0][k] <= SEG_W'(term_i_q[2*k]) + SEG_W'(term_i_q[2*k+1]);
+        tree_q_q[0][k] <= SEG_W'(term_q_q[2*k]) + SEG_W'(term_q_q[2*k+1]);
+      end
     end
   end
 
   for (genvar l = 1; l < LEVELS; l++) begin : g_level
     for (genvar k = 0; k < (SEGMENT_LEN >> (l + 1)); k++) begin : g_add
       always_ff @(posedge clk_i) begin
-        tree_i_q[l][k] <= tree_i_q[l-1][2*k] + tree_i_q[l-1][2*k+1];
-        tree_q_q[l][k] <= tree_q_q[l-1][2*k] + tree_q_q[l-1][2*k+1];
+        if (meta_valid_q[l+2]) begin
+          tree_i_q[l][k] <= tree_i_q[l-1][2*k] + tree_i_q[l-1][2*k+1];
+          tree_q_q[l][k] <= tree_q_q[l-1][2*k] + tree_q_q[l-1][2*k+1];
+        end
       end
     end
   end
