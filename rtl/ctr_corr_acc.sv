@@ -82,7 +82,7 @@ module ctr_corr_acc #(
       low_q   <= low_sum[LOW_W-1:0];
       carry_q <= low_sum[LOW_W+1:LOW_W];
       high_q  <= high_sum;
-    end else begin
+    end else if (carry_q != '0) begin
       carry_q <= '0;
       high_q  <= high_kept;
     end

@@ -96,9 +96,9 @@ module ctr_corr_peak
     if (seg_valid_i) begin
       acc_i_q <= next_i;
       acc_q_q <= next_q;
+      sum_step_q <= seg_step_i;
+      sum_last_q <= seg_last_i;
     end
-    sum_step_q <= seg_step_i;
-    sum_last_q <= seg_last_i;
   end
 
   // Square the scan sums
@@ -143,12 +143,17 @@ module ctr_corr_peak
     end
   end
 
+  // Hold every stage while no sum passes
   always_ff @(posedge clk_i) begin
-    square_step_q[0] <= sum_step_q;
-    square_last_q[0] <= sum_last_q;
+    if (sum_valid_q) begin
+      square_step_q[0] <= sum_step_q;
+      square_last_q[0] <= sum_last_q;
+    end
     for (int unsigned s = 1; s < MULT_LATENCY; s++) begin
-      square_step_q[s] <= square_step_q[s-1];
-      square_last_q[s] <= square_last_q[s-1];
+      if (square_valid_q[s-1]) begin
+        square_step_q[s] <= square_step_q[s-1];
+        square_last_q[s] <= square_last_q[s-1];
+      end
     end
   end
 
@@ -175,18 +180,22 @@ module ctr_corr_peak
   end
 
   always_ff @(posedge clk_i) begin
-    power_low_step_q <= square_step_q[MULT_LATENCY-1];
-    power_low_last_q <= square_last_q[MULT_LATENCY-1];
-    power_low_q <= (POWER_HALF + 1)'(square_i[POWER_HALF-1:0]) +
-                   (POWER_HALF + 1)'(square_q[POWER_HALF-1:0]);
-    power_high_i_q <= square_i[POWER_W-1:POWER_HALF];
-    power_high_q_q <= square_q[POWER_W-1:POWER_HALF];
-    power_step_q <= power_low_step_q;
-    power_last_q <= power_low_last_q;
-    power_q <= {
-      power_high_i_q + power_high_q_q + (POWER_W - POWER_HALF)'(power_low_q[POWER_HALF]),
-      power_low_q[POWER_HALF-1:0]
-    };
+    if (square_valid_q[MULT_LATENCY-1]) begin
+      power_low_step_q <= square_step_q[MULT_LATENCY-1];
+      power_low_last_q <= square_last_q[MULT_LATENCY-1];
+      power_low_q <= (POWER_HALF + 1)'(square_i[POWER_HALF-1:0]) +
+                     (POWER_HALF + 1)'(square_q[POWER_HALF-1:0]);
+      power_high_i_q <= square_i[POWER_W-1:POWER_HALF];
+      power_high_q_q <= square_q[POWER_W-1:POWER_HALF];
+    end
+    if (power_low_valid_q) begin
+      power_step_q <= power_low_step_q;
+      power_last_q <= power_low_last_q;
+      power_q <= {
+        power_high_i_q + power_high_q_q + (POWER_W - POWER_HALF)'(power_low_q[POWER_HALF]),
+        power_low_q[POWER_HALF-1:0]
+      };
+    end
   end
 
   // Compare the halves with the best power so far
@@ -210,12 +219,14 @@ module ctr_corr_peak
   end
 
   always_ff @(posedge clk_i) begin
-    compare_step_q <= power_step_q;
-    compare_last_q <= power_last_q;
-    compare_power_q <= power_q;
-    high_greater_q <= power_q[POWER_W-1:POWER_HALF] > best_power_q[POWER_W-1:POWER_HALF];
-    high_equal_q <= power_q[POWER_W-1:POWER_HALF] == best_power_q[POWER_W-1:POWER_HALF];
-    low_greater_q <= power_q[POWER_HALF-1:0] > best_power_q[POWER_HALF-1:0];
+    if (power_valid_q) begin
+      compare_step_q <= power_step_q;
+      compare_last_q <= power_last_q;
+      compare_power_q <= power_q;
+      high_greater_q <= power_q[POWER_W-1:POWER_HALF] > best_power_q[POWER_W-1:POWER_HALF];
+      high_equal_q <= power_q[POWER_W-1:POWER_HALF] == best_power_q[POWER_W-1:POWER_HALF];
+      low_greater_q <= power_q[POWER_HALF-1:0] > best_power_q[POWER_HALF-1:0];
+    end
   end
 
   // Keep the largest power, the lowest offset on a tie
@@ -239,6 +250,7 @@ module ctr_corr_peak
   assign peak_power_o = best_power_q;
 
   // Store every power for the noise sum
+  logic                noise_active_q;
   logic [OFFSET_W-1:0] noise_addr_q;
   logic [ POWER_W-1:0] stored_power;
 
@@ -250,13 +262,12 @@ module ctr_corr_peak
       .we_i   (power_valid_q),
       .waddr_i(power_step_q),
       .wdata_i(power_q),
-      .re_i   (1'b1),
+      .re_i   (noise_active_q),
       .raddr_i(noise_addr_q),
       .rdata_o(stored_power)
   );
 
   // Sum the powers away from the peak
-  logic                       noise_active_q;
   logic                       noise_read_q;
   logic                       noise_take_q;
   logic                       noise_last_q;

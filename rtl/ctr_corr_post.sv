@@ -140,9 +140,11 @@ module ctr_corr_post
   assign raised_q = {vector_q_i, (CORDIC_W - 1)'(0)};
 
   always_ff @(posedge clk_i) begin
-    length_q   <= length;
-    scaled_i_q <= CORDIC_W'(raised_i >>> length_q);
-    scaled_q_q <= CORDIC_W'(raised_q >>> length_q);
+    if (active_q) begin
+      length_q   <= length;
+      scaled_i_q <= CORDIC_W'(raised_i >>> length_q);
+      scaled_q_q <= CORDIC_W'(raised_q >>> length_q);
+    end
   end
 
   // Feed the four vectors to the CORDIC
