@@ -49,15 +49,18 @@ module ctr_cordic #(
     end
   end
 
+  // Hold every stage while no vector passes
   always_ff @(posedge clk_i) begin
-    if (x_i[IN_W-1]) begin
-      x_q[0] <= -XY_W'(x_i);
-      y_q[0] <= -XY_W'(y_i);
-      z_q[0] <= Z_W'(1) << (Z_W - 1);
-    end else begin
-      x_q[0] <= XY_W'(x_i);
-      y_q[0] <= XY_W'(y_i);
-      z_q[0] <= '0;
+    if (valid_i) begin
+      if (x_i[IN_W-1]) begin
+        x_q[0] <= -XY_W'(x_i);
+        y_q[0] <= -XY_W'(y_i);
+        z_q[0] <= Z_W'(1) << (Z_W - 1);
+      end else begin
+        x_q[0] <= XY_W'(x_i);
+        y_q[0] <= XY_W'(y_i);
+        z_q[0] <= '0;
+      end
     end
   end
 
@@ -102,20 +105,24 @@ module ctr_cordic #(
 
     // Add the lower halves and step the angle
     always_ff @(posedge clk_i) begin
-      x_low_q    <= x_low;
-      y_low_q    <= y_low;
-      x_high_q   <= x_q[k][XY_W-1:LOW_W];
-      y_high_q   <= y_q[k][XY_W-1:LOW_W];
-      x_addend_q <= x_operand[XY_W-1:LOW_W];
-      y_addend_q <= y_operand[XY_W-1:LOW_W];
-      z_half_q   <= clockwise ? z_q[k] + STEP : z_q[k] - STEP;
+      if (valid_q[k]) begin
+        x_low_q    <= x_low;
+        y_low_q    <= y_low;
+        x_high_q   <= x_q[k][XY_W-1:LOW_W];
+        y_high_q   <= y_q[k][XY_W-1:LOW_W];
+        x_addend_q <= x_operand[XY_W-1:LOW_W];
+        y_addend_q <= y_operand[XY_W-1:LOW_W];
+        z_half_q   <= clockwise ? z_q[k] + STEP : z_q[k] - STEP;
+      end
     end
 
     // Add the upper halves with the carry
     always_ff @(posedge clk_i) begin
-      x_q[k+1] <= {x_high_q + x_addend_q + HIGH_W'(x_low_q[LOW_W]), x_low_q[LOW_W-1:0]};
-      y_q[k+1] <= {y_high_q + y_addend_q + HIGH_W'(y_low_q[LOW_W]), y_low_q[LOW_W-1:0]};
-      z_q[k+1] <= z_half_q;
+      if (half_valid_q) begin
+        x_q[k+1] <= {x_high_q + x_addend_q + HIGH_W'(x_low_q[LOW_W]), x_low_q[LOW_W-1:0]};
+        y_q[k+1] <= {y_high_q + y_addend_q + HIGH_W'(y_low_q[LOW_W]), y_low_q[LOW_W-1:0]};
+        z_q[k+1] <= z_half_q;
+      end
     end
   end
 
@@ -133,8 +140,10 @@ module ctr_cordic #(
   end
 
   always_ff @(posedge clk_i) begin
-    angle_o <= angle_rounded;
-    magnitude_o <= x_q[ITERATIONS][IN_W:0];
+    if (valid_q[ITERATIONS]) begin
+      angle_o <= angle_rounded;
+      magnitude_o <= x_q[ITERATIONS][IN_W:0];
+    end
   end
 
   // Check latency and magnitude sign

@@ -58,12 +58,15 @@ module ctr_div #(
         end
       end
 
+      // Hold the stage while no division passes
       always_ff @(posedge clk_i) begin
-        remainder_q[k+1] <= next_remainder;
-        dividend_q[k+1]  <= dividend_q[k] << 1;
-        quotient_q[k+1]  <= {quotient_q[k][N_W-2:0], zero_q[k] || !next_remainder[REM_W-1]};
-        divisor_q[k+1]   <= divisor_q[k];
-        zero_q[k+1]      <= zero_q[k];
+        if (valid_q[k]) begin
+          remainder_q[k+1] <= next_remainder;
+          dividend_q[k+1]  <= dividend_q[k] << 1;
+          quotient_q[k+1]  <= {quotient_q[k][N_W-2:0], zero_q[k] || !next_remainder[REM_W-1]};
+          divisor_q[k+1]   <= divisor_q[k];
+          zero_q[k+1]      <= zero_q[k];
+        end
       end
     end else begin : g_split
       logic [ REM_W-1:0] operand;
@@ -93,19 +96,27 @@ module ctr_div #(
         end
       end
 
+      // Hold each half while no division passes
       always_ff @(posedge clk_i) begin
-        low_q            <= low;
-        high_q           <= shifted[REM_W-1:LOW_W];
-        addend_q         <= operand[REM_W-1:LOW_W];
-        half_dividend_q  <= dividend_q[k] << 1;
-        half_quotient_q  <= quotient_q[k][N_W-2:0];
-        half_divisor_q   <= divisor_q[k];
-        half_zero_q      <= zero_q[k];
-        remainder_q[k+1] <= next_remainder;
-        dividend_q[k+1]  <= half_dividend_q;
-        quotient_q[k+1]  <= {half_quotient_q, half_zero_q || !next_remainder[REM_W-1]};
-        divisor_q[k+1]   <= half_divisor_q;
-        zero_q[k+1]      <= half_zero_q;
+        if (valid_q[k]) begin
+          low_q           <= low;
+          high_q          <= shifted[REM_W-1:LOW_W];
+          addend_q        <= operand[REM_W-1:LOW_W];
+          half_dividend_q <= dividend_q[k] << 1;
+          half_quotient_q <= quotient_q[k][N_W-2:0];
+          half_divisor_q  <= divisor_q[k];
+          half_zero_q     <= zero_q[k];
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (half_valid_q) begin
+          remainder_q[k+1] <= next_remainder;
+          dividend_q[k+1]  <= half_dividend_q;
+          quotient_q[k+1]  <= {half_quotient_q, half_zero_q || !next_remainder[REM_W-1]};
+          divisor_q[k+1]   <= half_divisor_q;
+          zero_q[k+1]      <= half_zero_q;
+        end
       end
     end
   end

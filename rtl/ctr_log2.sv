@@ -47,9 +47,11 @@ module ctr_log2 #(
   end
 
   always_ff @(posedge clk_i) begin
-    zero_a_q <= x_i == '0;
-    exponent_a_q <= leading;
-    x_a_q <= x_i;
+    if (valid_i) begin
+      zero_a_q <= x_i == '0;
+      exponent_a_q <= leading;
+      x_a_q <= x_i;
+    end
   end
 
   // Shift the leading one out and keep the next INDEX_W bits
@@ -72,9 +74,11 @@ module ctr_log2 #(
   end
 
   always_ff @(posedge clk_i) begin
-    zero_b_q <= zero_a_q;
-    exponent_b_q <= exponent_a_q;
-    index_b_q <= index;
+    if (valid_a_q) begin
+      zero_b_q <= zero_a_q;
+      exponent_b_q <= exponent_a_q;
+      index_b_q <= index;
+    end
   end
 
   // Look up the fraction
@@ -91,7 +95,9 @@ module ctr_log2 #(
   end
 
   always_ff @(posedge clk_i) begin
-    log2_o <= zero_b_q ? '0 : {exponent_b_q, fraction};
+    if (valid_b_q) begin
+      log2_o <= zero_b_q ? '0 : {exponent_b_q, fraction};
+    end
   end
 
   // Check latency
