@@ -100,9 +100,11 @@ module ctr_acq_map
   end
 
   always_ff @(posedge clk_i) begin
-    read_odd_q <= index_q[0];
-    ref_zero_q <= {1'b0, symbol} >= preamble_len_q;
-    ref_plus_q <= preamble_q[symbol];
+    if (active_q) begin
+      read_odd_q <= index_q[0];
+      ref_zero_q <= {1'b0, symbol} >= preamble_len_q;
+      ref_plus_q <= preamble_q[symbol];
+    end
   end
 
   // Wipe with the reference
@@ -122,15 +124,17 @@ module ctr_acq_map
   end
 
   always_ff @(posedge clk_i) begin
-    if (ref_zero_q) begin
-      wipe_re_q <= '0;
-      wipe_im_q <= '0;
-    end else if (ref_plus_q) begin
-      wipe_re_q <= WIPE_W'(sample.i);
-      wipe_im_q <= WIPE_W'(sample.q);
-    end else begin
-      wipe_re_q <= -WIPE_W'(sample.i);
-      wipe_im_q <= -WIPE_W'(sample.q);
+    if (read_valid_q) begin
+      if (ref_zero_q) begin
+        wipe_re_q <= '0;
+        wipe_im_q <= '0;
+      end else if (ref_plus_q) begin
+        wipe_re_q <= WIPE_W'(sample.i);
+        wipe_im_q <= WIPE_W'(sample.q);
+      end else begin
+        wipe_re_q <= -WIPE_W'(sample.i);
+        wipe_im_q <= -WIPE_W'(sample.q);
+      end
     end
   end
 
@@ -171,8 +175,10 @@ module ctr_acq_map
   end
 
   always_ff @(posedge clk_i) begin
-    seg_re_q <= SEG_W'(seg_round_re);
-    seg_im_q <= SEG_W'(seg_round_im);
+    if (fft1_valid) begin
+      seg_re_q <= SEG_W'(seg_round_re);
+      seg_im_q <= SEG_W'(seg_round_im);
+    end
   end
 
   // Write the corner turn by segment, read it by coarse offset
@@ -266,8 +272,10 @@ module ctr_acq_map
   end
 
   always_ff @(posedge clk_i) begin
-    bin_re_q <= BIN_W'(bin_round_re);
-    bin_im_q <= BIN_W'(bin_round_im);
+    if (fft2_valid) begin
+      bin_re_q <= BIN_W'(bin_round_re);
+      bin_im_q <= BIN_W'(bin_round_im);
+    end
   end
 
   // Square the components
@@ -333,7 +341,9 @@ module ctr_acq_map
   end
 
   always_ff @(posedge clk_i) begin
-    cell_value_o <= CELL_W'(re_square) + CELL_W'(im_square);
+    if (square_valid_q[MULT_LATENCY-1]) begin
+      cell_value_o <= CELL_W'(re_square) + CELL_W'(im_square);
+    end
   end
 
   // The assertions sample rst_ni in their disable clause, which lint takes

@@ -51,9 +51,11 @@ module ctr_fft_bf #(
     // Register -j x as (im, ~re) with a carry of one, because selecting the
     // rotation inside the butterfly adds a wide select ahead of its adders.
     always_ff @(posedge clk_i) begin
-      in_re_q <= rotate ? OUT_W'(im_i) : OUT_W'(re_i);
-      in_im_q <= rotate ? ~OUT_W'(re_i) : OUT_W'(im_i);
-      carry_q <= rotate;
+      if (valid_i) begin
+        in_re_q <= rotate ? OUT_W'(im_i) : OUT_W'(re_i);
+        in_im_q <= rotate ? ~OUT_W'(re_i) : OUT_W'(im_i);
+        carry_q <= rotate;
+      end
     end
 
     assign valid = valid_q;
@@ -102,23 +104,9 @@ module ctr_fft_bf #(
   assign diff_re = head_re - in_re;
   assign diff_im = head_im - in_im - OUT_W'(carry);
 
-  always_ff @(posedge clk_i) begin
-    delay_re_q[0] <= second ? diff_re : in_re;
-    delay_im_q[0] <= second ? diff_im : in_im;
-    for (int i = 1; i < DELAY; i++) begin
-      delay_re_q[i] <= delay_re_q[i-1];
-      delay_im_q[i] <= delay_im_q[i-1];
-    end
-  end
-
-  // Output sums, then the stored differences
-  always_ff @(posedge clk_i) begin
-    re_o <= second ? sum_re : head_re;
-    im_o <= second ? sum_im : head_im;
-  end
-
   // Delay the valid with the data
   logic [DELAY:0] valid_q;
+  logic           shift;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -129,6 +117,30 @@ module ctr_fft_bf #(
   end
 
   assign valid_o = valid_q[DELAY];
+
+  // Shift only while an element of the last DELAY cycles is in the line. An
+  // output then sees the same elements as with a free-running line, and the
+  // idle line holds.
+  assign shift   = valid || valid_q[DELAY-1:0] != '0;
+
+  always_ff @(posedge clk_i) begin
+    if (shift) begin
+      delay_re_q[0] <= second ? diff_re : in_re;
+      delay_im_q[0] <= second ? diff_im : in_im;
+      for (int i = 1; i < DELAY; i++) begin
+        delay_re_q[i] <= delay_re_q[i-1];
+        delay_im_q[i] <= delay_im_q[i-1];
+      end
+    end
+  end
+
+  // Output sums, then the stored differences
+  always_ff @(posedge clk_i) begin
+    if (valid_q[DELAY-1]) begin
+      re_o <= second ? sum_re : head_re;
+      im_o <= second ? sum_im : head_im;
+    end
+  end
 
   // The assertions sample rst_ni in their disable clause, which lint takes
   // for a synchronous use of the asynchronous reset. Waive it here only.

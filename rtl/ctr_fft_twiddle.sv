@@ -78,6 +78,19 @@ module ctr_fft_twiddle #(
     endcase
   end
 
+  // Delay the valid with the data
+  logic [LATENCY-1:0] valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[LATENCY-2:0], valid_i};
+    end
+  end
+
+  assign valid_o = valid_q[LATENCY-1];
+
   // Register operands and twiddle, with the negated twiddle for the products
   // that are subtracted. Each multiplier then has a twiddle register of its
   // own, which synthesis cannot merge with another.
@@ -89,12 +102,14 @@ module ctr_fft_twiddle #(
   logic signed [TWIDDLE_W-1:0] minus_sin_q;
 
   always_ff @(posedge clk_i) begin
-    re_q <= re_i;
-    im_q <= im_i;
-    cos_q <= cos_value;
-    sin_q <= sin_value;
-    minus_cos_q <= -cos_value;
-    minus_sin_q <= -sin_value;
+    if (valid_i) begin
+      re_q <= re_i;
+      im_q <= im_i;
+      cos_q <= cos_value;
+      sin_q <= sin_value;
+      minus_cos_q <= -cos_value;
+      minus_sin_q <= -sin_value;
+    end
   end
 
   // Multiply the low 16 bits and the high bits of each operand apart, so that
@@ -163,12 +178,16 @@ module ctr_fft_twiddle #(
   logic signed [SUM_W-1:0] sum_im_q;
 
   always_ff @(posedge clk_i) begin
-    low_re_q  <= (LOW_PRODUCT_W + 1)'(low_product[0]) + (LOW_PRODUCT_W + 1)'(low_product[1]);
-    low_im_q  <= (LOW_PRODUCT_W + 1)'(low_product[2]) - (LOW_PRODUCT_W + 1)'(low_product[3]);
-    high_re_q <= (HIGH_PRODUCT_W + 1)'(high_product[0]) + (HIGH_PRODUCT_W + 1)'(high_product[1]);
-    high_im_q <= (HIGH_PRODUCT_W + 1)'(high_product[2]) - (HIGH_PRODUCT_W + 1)'(high_product[3]);
-    sum_re_q  <= (SUM_W'(high_re_q) <<< LOW_W) + SUM_W'(low_re_q);
-    sum_im_q  <= (SUM_W'(high_im_q) <<< LOW_W) + SUM_W'(low_im_q);
+    if (valid_q[MULT_LATENCY]) begin
+      low_re_q  <= (LOW_PRODUCT_W + 1)'(low_product[0]) + (LOW_PRODUCT_W + 1)'(low_product[1]);
+      low_im_q  <= (LOW_PRODUCT_W + 1)'(low_product[2]) - (LOW_PRODUCT_W + 1)'(low_product[3]);
+      high_re_q <= (HIGH_PRODUCT_W + 1)'(high_product[0]) + (HIGH_PRODUCT_W + 1)'(high_product[1]);
+      high_im_q <= (HIGH_PRODUCT_W + 1)'(high_product[2]) - (HIGH_PRODUCT_W + 1)'(high_product[3]);
+    end
+    if (valid_q[MULT_LATENCY+1]) begin
+      sum_re_q <= (SUM_W'(high_re_q) <<< LOW_W) + SUM_W'(low_re_q);
+      sum_im_q <= (SUM_W'(high_im_q) <<< LOW_W) + SUM_W'(low_im_q);
+    end
   end
 
   // Round half up and drop the fraction
@@ -179,22 +198,11 @@ module ctr_fft_twiddle #(
   assign round_im = (sum_im_q + SUM_W'(1 << (TWIDDLE_FRAC - 1))) >>> TWIDDLE_FRAC;
 
   always_ff @(posedge clk_i) begin
-    re_o <= OUT_W'(round_re);
-    im_o <= OUT_W'(round_im);
-  end
-
-  // Delay the valid with the data
-  logic [LATENCY-1:0] valid_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q <= '0;
-    end else begin
-      valid_q <= {valid_q[LATENCY-2:0], valid_i};
+    if (valid_q[MULT_LATENCY+2]) begin
+      re_o <= OUT_W'(round_re);
+      im_o <= OUT_W'(round_im);
     end
   end
-
-  assign valid_o = valid_q[LATENCY-1];
 
   // The assertions sample rst_ni in their disable clause, which lint takes
   // for a synchronous use of the asynchronous reset. Waive it here only.
