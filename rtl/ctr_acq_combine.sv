@@ -153,13 +153,15 @@ module ctr_acq_combine
   logic signed [ACC_W-1:0] acc_q[MAX_BURSTS];
 
   always_ff @(posedge clk_i) begin
-    for (int k = 0; k < MAX_BURSTS; k++) begin
-      if (trigger || (scan_q && bin_q == 8'hFF)) begin
-        acc_q[k] <= upper_start_q[k];
-      end else if (scan_q && bin_q == 8'h7F) begin
-        acc_q[k] <= lower_start_q[k];
-      end else if (scan_q) begin
-        acc_q[k] <= acc_q[k] + step_q[k];
+    if (trigger || scan_q) begin
+      for (int k = 0; k < MAX_BURSTS; k++) begin
+        if (trigger || bin_q == 8'hFF) begin
+          acc_q[k] <= upper_start_q[k];
+        end else if (bin_q == 8'h7F) begin
+          acc_q[k] <= lower_start_q[k];
+        end else begin
+          acc_q[k] <= acc_q[k] + step_q[k];
+        end
       end
     end
   end
@@ -183,8 +185,10 @@ module ctr_acq_combine
 
   always_ff @(posedge clk_i) begin
     for (int p = 1; p < P_OUT; p++) begin
-      row_pipe_q[p] <= row_pipe_q[p-1];
-      bin_pipe_q[p] <= bin_pipe_q[p-1];
+      if (valid_q[p-1]) begin
+        row_pipe_q[p] <= row_pipe_q[p-1];
+        bin_pipe_q[p] <= bin_pipe_q[p-1];
+      end
     end
   end
 
@@ -192,8 +196,10 @@ module ctr_acq_combine
   logic signed [SHIFT_W-1:0] shift_q[MAX_BURSTS];
 
   always_ff @(posedge clk_i) begin
-    for (int k = 0; k < MAX_BURSTS; k++) begin
-      shift_q[k] <= SHIFT_W'(acc_q[k] >>> 16);
+    if (valid_q[P_SHIFT-1]) begin
+      for (int k = 0; k < MAX_BURSTS; k++) begin
+        shift_q[k] <= SHIFT_W'(acc_q[k] >>> 16);
+      end
     end
   end
 
@@ -206,17 +212,21 @@ module ctr_acq_combine
   assign bin_signed = 9'($signed(bin_pipe_q[P_SHIFT]));
 
   always_ff @(posedge clk_i) begin
-    for (int k = 0; k < MAX_BURSTS; k++) begin
-      offset_q[k] <= shift_q[k] + SHIFT_W'(guard_q);
-      outside_q[k] <= shift_q[k] > $signed(
-          SHIFT_W'(guard_q)
-      ) || shift_q[k] < -$signed(
-          SHIFT_W'(guard_q)
-      );
+    if (valid_q[P_OFFSET-1]) begin
+      for (int k = 0; k < MAX_BURSTS; k++) begin
+        offset_q[k] <= shift_q[k] + SHIFT_W'(guard_q);
+        outside_q[k] <= shift_q[k] > $signed(
+            SHIFT_W'(guard_q)
+        ) || shift_q[k] < -$signed(
+            SHIFT_W'(guard_q)
+        );
+      end
+      blocked_q[P_OFFSET] <= bin_signed < bin_low_q || bin_signed > bin_high_q;
     end
-    blocked_q[P_OFFSET] <= bin_signed < bin_low_q || bin_signed > bin_high_q;
     for (int p = P_OFFSET + 1; p < P_OUT; p++) begin
-      blocked_q[p] <= blocked_q[p-1];
+      if (valid_q[p-1]) begin
+        blocked_q[p] <= blocked_q[p-1];
+      end
     end
   end
 
@@ -235,14 +245,18 @@ module ctr_acq_combine
   end
 
   always_ff @(posedge clk_i) begin
-    for (int k = 0; k < MAX_BURSTS; k++) begin
-      slot_q[k] <= (source_row[k] >= 8'(RING_ROWS)) ? SLOT_W'(source_row[k] - 8'(RING_ROWS)) :
-                   SLOT_W'(source_row[k]);
+    if (valid_q[P_SLOT-1]) begin
+      for (int k = 0; k < MAX_BURSTS; k++) begin
+        slot_q[k] <= (source_row[k] >= 8'(RING_ROWS)) ? SLOT_W'(source_row[k] - 8'(RING_ROWS)) :
+                     SLOT_W'(source_row[k]);
+      end
+      partial_q[P_SLOT] <= outside_q & enabled_q;
+      read_start_q <= bin_pipe_q[P_OFFSET] - 8'd3;
     end
-    partial_q[P_SLOT] <= outside_q & enabled_q;
-    read_start_q <= bin_pipe_q[P_OFFSET] - 8'd3;
     for (int p = P_SLOT + 1; p < P_OUT; p++) begin
-      partial_q[p] <= partial_q[p-1];
+      if (valid_q[p-1]) begin
+        partial_q[p] <= partial_q[p-1];
+      end
     end
   end
 
@@ -272,9 +286,11 @@ module ctr_acq_combine
   assign use_burst = enabled_q & ~partial_q[P_WINDOW];
 
   always_ff @(posedge clk_i) begin
-    for (int k = 0; k < MAX_BURSTS; k++) begin
-      for (int leaf = 0; leaf < MAX_HYPOTHESES; leaf++) begin
-        term_q[k][leaf] <= use_burst[k] ? window[k][select_q[k][leaf_hypothesis(leaf)]] : '0;
+    if (valid_q[P_TERM-1]) begin
+      for (int k = 0; k < MAX_BURSTS; k++) begin
+        for (int leaf = 0; leaf < MAX_HYPOTHESES; leaf++) begin
+          term_q[k][leaf] <= use_burst[k] ? window[k][select_q[k][leaf_hypothesis(leaf)]] : '0;
+        end
       end
     end
   end
@@ -293,9 +309,11 @@ module ctr_acq_combine
   end
 
   always_ff @(posedge clk_i) begin
-    for (int leaf = 0; leaf < MAX_HYPOTHESES; leaf++) begin
-      pair_q[0][leaf] <= pair_sum[0][leaf][CELL_W-1:0];
-      pair_q[1][leaf] <= pair_sum[1][leaf][CELL_W-1:0];
+    if (valid_q[P_PAIR-1]) begin
+      for (int leaf = 0; leaf < MAX_HYPOTHESES; leaf++) begin
+        pair_q[0][leaf] <= pair_sum[0][leaf][CELL_W-1:0];
+        pair_q[1][leaf] <= pair_sum[1][leaf][CELL_W-1:0];
+      end
     end
   end
 
@@ -304,26 +322,30 @@ module ctr_acq_combine
   logic [       4:0] tree_hyp_q  [TREE_LEVELS+1][MAX_HYPOTHESES];
 
   always_ff @(posedge clk_i) begin
-    for (int leaf = 0; leaf < MAX_HYPOTHESES; leaf++) begin
-      tree_value_q[0][leaf] <= (5'(leaf) < hypotheses_q) ? total_sum[leaf][CELL_W-1:0] : '0;
-      tree_hyp_q[0][leaf]   <= leaf_hypothesis(leaf);
+    if (valid_q[P_TOTAL-1]) begin
+      for (int leaf = 0; leaf < MAX_HYPOTHESES; leaf++) begin
+        tree_value_q[0][leaf] <= (5'(leaf) < hypotheses_q) ? total_sum[leaf][CELL_W-1:0] : '0;
+        tree_hyp_q[0][leaf]   <= leaf_hypothesis(leaf);
+      end
     end
     for (int l = 0; l < TREE_LEVELS; l++) begin
-      for (int i = 0; i < MAX_HYPOTHESES; i++) begin
-        if (2 * i + 1 < level_count(l)) begin
-          if (tree_value_q[l][2*i+1] > tree_value_q[l][2*i]) begin
-            tree_value_q[l+1][i] <= tree_value_q[l][2*i+1];
-            tree_hyp_q[l+1][i]   <= tree_hyp_q[l][2*i+1];
-          end else begin
+      if (valid_q[P_TOTAL+l]) begin
+        for (int i = 0; i < MAX_HYPOTHESES; i++) begin
+          if (2 * i + 1 < level_count(l)) begin
+            if (tree_value_q[l][2*i+1] > tree_value_q[l][2*i]) begin
+              tree_value_q[l+1][i] <= tree_value_q[l][2*i+1];
+              tree_hyp_q[l+1][i]   <= tree_hyp_q[l][2*i+1];
+            end else begin
+              tree_value_q[l+1][i] <= tree_value_q[l][2*i];
+              tree_hyp_q[l+1][i]   <= tree_hyp_q[l][2*i];
+            end
+          end else if (2 * i < level_count(l)) begin
             tree_value_q[l+1][i] <= tree_value_q[l][2*i];
             tree_hyp_q[l+1][i]   <= tree_hyp_q[l][2*i];
+          end else begin
+            tree_value_q[l+1][i] <= '0;
+            tree_hyp_q[l+1][i]   <= '0;
           end
-        end else if (2 * i < level_count(l)) begin
-          tree_value_q[l+1][i] <= tree_value_q[l][2*i];
-          tree_hyp_q[l+1][i]   <= tree_hyp_q[l][2*i];
-        end else begin
-          tree_value_q[l+1][i] <= '0;
-          tree_hyp_q[l+1][i]   <= '0;
         end
       end
     end
@@ -339,11 +361,13 @@ module ctr_acq_combine
   end
 
   always_ff @(posedge clk_i) begin
-    cell_row_o        <= row_pipe_q[P_OUT-1];
-    cell_bin_o        <= bin_pipe_q[P_OUT-1];
-    cell_value_o      <= tree_value_q[TREE_LEVELS][0];
-    cell_hypothesis_o <= tree_hyp_q[TREE_LEVELS][0];
-    cell_blocked_o    <= blocked_q[P_OUT-1] || partial_q[P_OUT-1] != '0;
+    if (valid_q[P_OUT-1]) begin
+      cell_row_o        <= row_pipe_q[P_OUT-1];
+      cell_bin_o        <= bin_pipe_q[P_OUT-1];
+      cell_value_o      <= tree_value_q[TREE_LEVELS][0];
+      cell_hypothesis_o <= tree_hyp_q[TREE_LEVELS][0];
+      cell_blocked_o    <= blocked_q[P_OUT-1] || partial_q[P_OUT-1] != '0;
+    end
   end
 
   assign busy_o = scan_q || valid_q != '0 || cell_valid_o;

@@ -49,8 +49,20 @@ module ctr_acq_rings
     assign read_word[j] = read_start_i[7:3] + 5'(below >> 3);
   end
 
+  logic read_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_q <= 1'b0;
+    end else begin
+      read_q <= read_i;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    rotate_q <= read_start_i[2:0];
+    if (read_i) begin
+      rotate_q <= read_start_i[2:0];
+    end
   end
 
   for (genvar k = 0; k < BURSTS; k++) begin : g_burst
@@ -73,8 +85,10 @@ module ctr_acq_rings
 
     // Rotate the banks into bin order
     always_ff @(posedge clk_i) begin
-      for (int i = 0; i < WINDOW; i++) begin
-        window_o[k][i] <= bank_data[3'(rotate_q+3'(i))];
+      if (read_q) begin
+        for (int i = 0; i < WINDOW; i++) begin
+          window_o[k][i] <= bank_data[3'(rotate_q+3'(i))];
+        end
       end
     end
   end
