@@ -170,11 +170,15 @@ module ctr_acq_cfar
   end
 
   always_ff @(posedge clk_i) begin
-    stage_bin_q[0] <= scan_bin_q;
-    stage_period_q[0] <= scan_period_q;
+    if (scan_q) begin
+      stage_bin_q[0] <= scan_bin_q;
+      stage_period_q[0] <= scan_period_q;
+    end
     for (int k = 1; k < STAGES; k++) begin
-      stage_bin_q[k] <= stage_bin_q[k-1];
-      stage_period_q[k] <= stage_period_q[k-1];
+      if (stage_valid_q[k-1]) begin
+        stage_bin_q[k] <= stage_bin_q[k-1];
+        stage_period_q[k] <= stage_period_q[k-1];
+      end
     end
   end
 
@@ -207,24 +211,28 @@ module ctr_acq_cfar
   logic [CELL_W-1:0] next_above_q;
 
   always_ff @(posedge clk_i) begin
-    below_q[0] <= row_data[below_slot];
-    cut_q[0] <= row_data[below_slot-2'd1];
-    above_q[0] <= row_data[below_slot-2'd2];
-    cut_side_q[0] <= side_data[below_slot-2'd1];
-    cut_side_q[1] <= cut_side_q[0];
-    below_q[1] <= below_q[0];
-    cut_q[1] <= cut_q[0];
-    above_q[1] <= above_q[0];
-    below_q[2] <= first_ahead ? edge_q[edge_slot] : below_q[1];
-    cut_q[2] <= first_ahead ? edge_q[edge_slot-2'd1] : cut_q[1];
-    above_q[2] <= first_ahead ? edge_q[edge_slot-2'd2] : above_q[1];
-    next_below_q <= last_ahead ? below_first_q : row_data[below_slot];
-    next_cut_q <= last_ahead ? cut_first_q : row_data[below_slot-2'd1];
-    next_above_q <= last_ahead ? above_first_q : row_data[below_slot-2'd2];
-    if (stage_bin_q[1] == 8'd0) begin
-      below_first_q <= below_q[0];
-      cut_first_q   <= cut_q[0];
-      above_first_q <= above_q[0];
+    if (stage_valid_q[0]) begin
+      below_q[0] <= row_data[below_slot];
+      cut_q[0] <= row_data[below_slot-2'd1];
+      above_q[0] <= row_data[below_slot-2'd2];
+      cut_side_q[0] <= side_data[below_slot-2'd1];
+    end
+    if (stage_valid_q[1]) begin
+      cut_side_q[1] <= cut_side_q[0];
+      below_q[1] <= below_q[0];
+      cut_q[1] <= cut_q[0];
+      above_q[1] <= above_q[0];
+      below_q[2] <= first_ahead ? edge_q[edge_slot] : below_q[1];
+      cut_q[2] <= first_ahead ? edge_q[edge_slot-2'd1] : cut_q[1];
+      above_q[2] <= first_ahead ? edge_q[edge_slot-2'd2] : above_q[1];
+      next_below_q <= last_ahead ? below_first_q : row_data[below_slot];
+      next_cut_q <= last_ahead ? cut_first_q : row_data[below_slot-2'd1];
+      next_above_q <= last_ahead ? above_first_q : row_data[below_slot-2'd2];
+      if (stage_bin_q[1] == 8'd0) begin
+        below_first_q <= below_q[0];
+        cut_first_q   <= cut_q[0];
+        above_first_q <= above_q[0];
+      end
     end
   end
 
@@ -246,8 +254,10 @@ module ctr_acq_cfar
   logic last_bin_q;
 
   always_ff @(posedge clk_i) begin
-    first_bin_q <= stage_bin_q[S_TEST-2] == 8'd0;
-    last_bin_q  <= stage_bin_q[S_TEST-2] == 8'hFF;
+    if (stage_valid_q[S_TEST-2]) begin
+      first_bin_q <= stage_bin_q[S_TEST-2] == 8'd0;
+      last_bin_q  <= stage_bin_q[S_TEST-2] == 8'hFF;
+    end
   end
   assign test_period  = stage_period_q[S_TEST-1];
   assign prefix_valid = stage_valid_q[S_TEST-1];
@@ -287,7 +297,9 @@ module ctr_acq_cfar
         prefix_high_q  <= high_sum;
       end
       total_pending_q <= prefix_valid && last_bin_q;
-      total_slot_q <= test_period[0];
+      if (prefix_valid) begin
+        total_slot_q <= test_period[0];
+      end
     end
   end
 
@@ -305,8 +317,10 @@ module ctr_acq_cfar
   logic                wrap_right_q;
 
   always_ff @(posedge clk_i) begin
-    for (int t = 0; t < TAPS; t++) begin
-      tap_addr_q[t] <= stage_bin_q[S_TEST-2] + tap_offset_q[t];
+    if (stage_valid_q[S_TEST-2]) begin
+      for (int t = 0; t < TAPS; t++) begin
+        tap_addr_q[t] <= stage_bin_q[S_TEST-2] + tap_offset_q[t];
+      end
     end
   end
 
@@ -326,8 +340,10 @@ module ctr_acq_cfar
   end
 
   always_ff @(posedge clk_i) begin
-    wrap_left_q  <= tap_addr_q[TAP_LEFT_END] < tap_addr_q[TAP_LEFT_START];
-    wrap_right_q <= tap_addr_q[TAP_RIGHT_END] < tap_addr_q[TAP_RIGHT_START];
+    if (stage_valid_q[S_TEST-1]) begin
+      wrap_left_q  <= tap_addr_q[TAP_LEFT_END] < tap_addr_q[TAP_LEFT_START];
+      wrap_right_q <= tap_addr_q[TAP_RIGHT_END] < tap_addr_q[TAP_RIGHT_START];
+    end
   end
 
   // Register the taps, then sum both windows in halves, the upper half a cycle later
@@ -363,18 +379,26 @@ module ctr_acq_cfar
   end
 
   always_ff @(posedge clk_i) begin
-    for (int t = 0; t < TAPS; t++) begin
-      tap_q[t] <= tap_data[t];
+    if (stage_valid_q[S_TAP-1]) begin
+      for (int t = 0; t < TAPS; t++) begin
+        tap_q[t] <= tap_data[t];
+      end
+      left_wrap_q  <= wrap_left_q ? total_test : '0;
+      right_wrap_q <= wrap_right_q ? total_test : '0;
     end
-    left_wrap_q <= wrap_left_q ? total_test : '0;
-    right_wrap_q <= wrap_right_q ? total_test : '0;
-    noise_low_q <= noise_low;
-    noise_high_q <= noise_high;
-    noise_sum_q <= {
-      noise_high_q + PREFIX_HIGH_W'(noise_low_q[NOISE_LOW_W-1:PREFIX_LOW_W]),
-      noise_low_q[PREFIX_LOW_W-1:0]
-    };
-    mean_q <= CELL_W'(noise_sum_q >> (ref_log2_q + 3'd1));
+    if (stage_valid_q[S_TAP]) begin
+      noise_low_q  <= noise_low;
+      noise_high_q <= noise_high;
+    end
+    if (stage_valid_q[S_TAP+1]) begin
+      noise_sum_q <= {
+        noise_high_q + PREFIX_HIGH_W'(noise_low_q[NOISE_LOW_W-1:PREFIX_LOW_W]),
+        noise_low_q[PREFIX_LOW_W-1:0]
+      };
+    end
+    if (stage_valid_q[S_MEAN-2]) begin
+      mean_q <= CELL_W'(noise_sum_q >> (ref_log2_q + 3'd1));
+    end
   end
 
   // Scale the mean by the threshold factor
@@ -412,24 +436,28 @@ module ctr_acq_cfar
   assign prev_above = above_q[2];
 
   always_ff @(posedge clk_i) begin
-    greater_q[0] <= test_value > prev_above;
-    greater_q[1] <= test_value > above_q[1];
-    greater_q[2] <= test_value > next_above;
-    greater_q[3] <= test_value > prev_cut;
-    greater_q[4] <= test_value >= next_cut;
-    greater_q[5] <= test_value >= prev_below;
-    greater_q[6] <= test_value >= below_q[1];
-    greater_q[7] <= test_value >= next_below;
-    first_row_q  <= test_period == 7'd1;
-    last_row_q   <= test_period == 7'(LAST_PERIOD);
+    if (stage_valid_q[S_TEST-1]) begin
+      greater_q[0] <= test_value > prev_above;
+      greater_q[1] <= test_value > above_q[1];
+      greater_q[2] <= test_value > next_above;
+      greater_q[3] <= test_value > prev_cut;
+      greater_q[4] <= test_value >= next_cut;
+      greater_q[5] <= test_value >= prev_below;
+      greater_q[6] <= test_value >= below_q[1];
+      greater_q[7] <= test_value >= next_below;
+      first_row_q  <= test_period == 7'd1;
+      last_row_q   <= test_period == 7'(LAST_PERIOD);
+    end
   end
 
   // Skip the missing row above row 0 and below row 63
   logic peak_q;
 
   always_ff @(posedge clk_i) begin
-    peak_q <= (first_row_q || &greater_q[2:0]) && greater_q[3] && greater_q[4] &&
-              (last_row_q || &greater_q[7:5]);
+    if (stage_valid_q[S_TEST]) begin
+      peak_q <= (first_row_q || &greater_q[2:0]) && greater_q[3] && greater_q[4] &&
+                (last_row_q || &greater_q[7:5]);
+    end
   end
 
   // Carry the cell and its flags to the threshold compare
@@ -443,19 +471,31 @@ module ctr_acq_cfar
   logic [CELL_W-1:0] mean_pipe_q [ MEAN_DELAY];
 
   always_ff @(posedge clk_i) begin
-    value_pipe_q[0] <= test_value;
-    side_pipe_q[0]  <= cut_side_q[1];
-    peak_pipe_q[0]  <= peak_q;
-    mean_pipe_q[0]  <= mean_q;
+    if (stage_valid_q[S_TEST-1]) begin
+      value_pipe_q[0] <= test_value;
+      side_pipe_q[0]  <= cut_side_q[1];
+    end
+    if (stage_valid_q[S_TEST+1]) begin
+      peak_pipe_q[0] <= peak_q;
+    end
+    if (stage_valid_q[S_MEAN-1]) begin
+      mean_pipe_q[0] <= mean_q;
+    end
     for (int k = 1; k < VALUE_DELAY; k++) begin
-      value_pipe_q[k] <= value_pipe_q[k-1];
-      side_pipe_q[k]  <= side_pipe_q[k-1];
+      if (stage_valid_q[S_TEST-1+k]) begin
+        value_pipe_q[k] <= value_pipe_q[k-1];
+        side_pipe_q[k]  <= side_pipe_q[k-1];
+      end
     end
     for (int k = 1; k < PEAK_DELAY; k++) begin
-      peak_pipe_q[k] <= peak_pipe_q[k-1];
+      if (stage_valid_q[S_TEST+1+k]) begin
+        peak_pipe_q[k] <= peak_pipe_q[k-1];
+      end
     end
     for (int k = 1; k < MEAN_DELAY; k++) begin
-      mean_pipe_q[k] <= mean_pipe_q[k-1];
+      if (stage_valid_q[S_MEAN-1+k]) begin
+        mean_pipe_q[k] <= mean_pipe_q[k-1];
+      end
     end
   end
 
@@ -474,14 +514,17 @@ module ctr_acq_cfar
   assign scaled_mean  = COMPARE_W'(product);
 
   always_ff @(posedge clk_i) begin
-    high_greater_q <= scaled_value[COMPARE_W-1:COMPARE_HALF] >
+    if (stage_valid_q[S_PRODUCT-1]) begin
+      high_greater_q <= scaled_value[COMPARE_W-1:COMPARE_HALF] >
+                        scaled_mean[COMPARE_W-1:COMPARE_HALF];
+      high_equal_q <= scaled_value[COMPARE_W-1:COMPARE_HALF] ==
                       scaled_mean[COMPARE_W-1:COMPARE_HALF];
-    high_equal_q <= scaled_value[COMPARE_W-1:COMPARE_HALF] == scaled_mean[COMPARE_W-1:COMPARE_HALF];
-    low_greater_q <= scaled_value[COMPARE_HALF-1:0] > scaled_mean[COMPARE_HALF-1:0];
-    compare_peak_q <= peak_pipe_q[PEAK_DELAY-1];
-    compare_value_q <= value_pipe_q[VALUE_DELAY-1];
-    compare_mean_q <= mean_pipe_q[MEAN_DELAY-1];
-    compare_side_q <= side_pipe_q[VALUE_DELAY-1];
+      low_greater_q <= scaled_value[COMPARE_HALF-1:0] > scaled_mean[COMPARE_HALF-1:0];
+      compare_peak_q <= peak_pipe_q[PEAK_DELAY-1];
+      compare_value_q <= value_pipe_q[VALUE_DELAY-1];
+      compare_mean_q <= mean_pipe_q[MEAN_DELAY-1];
+      compare_side_q <= side_pipe_q[VALUE_DELAY-1];
+    end
   end
 
   // Report detections of rows 0 to 63
@@ -499,11 +542,13 @@ module ctr_acq_cfar
   end
 
   always_ff @(posedge clk_i) begin
-    det_o.row <= 6'(stage_period_q[S_COMPARE-1] - 7'd1);
-    det_o.bin <= stage_bin_q[S_COMPARE-1];
-    det_o.hypothesis <= compare_side_q[4:0];
-    det_o.value <= compare_value_q;
-    det_o.noise <= compare_mean_q;
+    if (stage_valid_q[S_COMPARE-1]) begin
+      det_o.row <= 6'(stage_period_q[S_COMPARE-1] - 7'd1);
+      det_o.bin <= stage_bin_q[S_COMPARE-1];
+      det_o.hypothesis <= compare_side_q[4:0];
+      det_o.value <= compare_value_q;
+      det_o.noise <= compare_mean_q;
+    end
   end
 
   assign busy_o = scan_q || |stage_valid_q || det_valid_o;
