@@ -425,12 +425,10 @@ module ctr_acq_coeff
       end
     end
 
-    for (genvar h = 0; h < MAX_HYPOTHESES; h++) begin : g_select
-      always_ff @(posedge clk_i) begin
-        if (hypothesis_step && hypothesis == 5'(h)) begin
-          select_o[k][h] <= (shift > 6'sd3) ? 3'(2 * SHIFT_MAX) :
-                            (shift < -6'sd3) ? 3'd0 : 3'(shift + 6'sd3);
-        end
+    always_ff @(posedge clk_i) begin
+      if (hypothesis_step) begin
+        select_o[k][hypothesis] <= (shift > 6'sd3) ? 3'(2 * SHIFT_MAX) :
+                                   (shift < -6'sd3) ? 3'd0 : 3'(shift + 6'sd3);
       end
     end
   end
