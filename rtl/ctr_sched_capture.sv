@@ -230,7 +230,9 @@ module ctr_sched_capture
       abort_slot_q  <= '0;
     end else begin
       abort_valid_q <= abort_hit;
-      abort_slot_q  <= slot_t'(FIRST_ACQ_SLOT) + slot_t'(sweep_job.slot);
+      if (abort_hit) begin
+        abort_slot_q <= slot_t'(FIRST_ACQ_SLOT) + slot_t'(sweep_job.slot);
+      end
     end
   end
 
@@ -338,10 +340,12 @@ module ctr_sched_capture
       slot_freq_q <= '0;
       slot_rate_q <= '0;
     end else begin
-      sweep_q  <= (sweep_q == channel_t'(NUM_CHANNELS - 1)) ? '0 : sweep_q + 1'b1;
+      sweep_q <= (sweep_q == channel_t'(NUM_CHANNELS - 1)) ? '0 : sweep_q + 1'b1;
 
       // Settle 20 R samples, registered ahead of the epoch subtraction
-      settle_q <= 14'({ratio, 4'b0}) + 14'({ratio, 2'b0});
+      if (step_q == STEP_WINDOW) begin
+        settle_q <= 14'({ratio, 4'b0}) + 14'({ratio, 2'b0});
+      end
 
       unique case (step_q)
         STEP_IDLE: begin
@@ -529,9 +533,11 @@ module ctr_sched_capture
       wait_update_generation_q <= '0;
     end else begin
       wait_update_q <= wait_start;
-      wait_channel_q <= offer_channel;
-      wait_update_client_q <= offer_client;
-      wait_update_generation_q <= offer_q.window.generation;
+      if (wait_start) begin
+        wait_channel_q <= offer_channel;
+        wait_update_client_q <= offer_client;
+        wait_update_generation_q <= offer_q.window.generation;
+      end
     end
   end
 
@@ -644,7 +650,7 @@ module ctr_sched_capture
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       skips_q <= '0;
-    end else begin
+    end else if (skip || overflow) begin
       for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
         skips_q[c] <= skips_q[c] + 16'(skip && offer_client == client_t'(c)) +
             16'(overflow && acq_window_i.window.client == client_t'(c));

@@ -103,6 +103,7 @@ module ctr_sched_verify
   sample_time_t due_q;
   logic due_carry_q;
   sample_time_t now_q;
+  logic reached;
   logic reached_q;
   logic [ROW_W-1:0] row_q;
   logic signed [WINDOW_ROW_W-1:0] centre_q;
@@ -206,6 +207,9 @@ module ctr_sched_verify
       .p_o  (rate_offset)
   );
 
+  // Compare with the due time
+  assign reached = time_reached(now_q, due_q);
+
   // Check peaks in strength order until one passes
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -232,7 +236,7 @@ module ctr_sched_verify
       // Compare with the time of the cycle before. It moves once in 16 cycles,
       // so the stamp is the same as with the present time.
       now_q <= now_i;
-      reached_q <= time_reached(now_q, due_q);
+      reached_q <= reached;
 
       unique case (step_q)
         STEP_IDLE: begin
