@@ -256,9 +256,11 @@ module ctr_chan_fir
   end
 
   always_ff @(posedge clk_i) begin
-    o0_slot_q  <= m4_slot_q;
-    o0_sum_i_q <= sum_i;
-    o0_sum_q_q <= sum_q;
+    if (m4_valid_q && (m4_tap_q == LAST_TAP)) begin
+      o0_slot_q  <= m4_slot_q;
+      o0_sum_i_q <= sum_i;
+      o0_sum_q_q <= sum_q;
+    end
   end
 
   // Round (stage O0)
@@ -276,9 +278,11 @@ module ctr_chan_fir
   end
 
   always_ff @(posedge clk_i) begin
-    r_slot_q <= o0_slot_q;
-    r_i_q    <= ROUNDED_W'((o0_sum_i_q + ACC_W'(1 << (OUT_SHIFT - 1))) >>> OUT_SHIFT);
-    r_q_q    <= ROUNDED_W'((o0_sum_q_q + ACC_W'(1 << (OUT_SHIFT - 1))) >>> OUT_SHIFT);
+    if (o0_valid_q) begin
+      r_slot_q <= o0_slot_q;
+      r_i_q    <= ROUNDED_W'((o0_sum_i_q + ACC_W'(1 << (OUT_SHIFT - 1))) >>> OUT_SHIFT);
+      r_q_q    <= ROUNDED_W'((o0_sum_q_q + ACC_W'(1 << (OUT_SHIFT - 1))) >>> OUT_SHIFT);
+    end
   end
 
   // Saturate and start the stamp (stage O1)
@@ -311,12 +315,14 @@ module ctr_chan_fir
   end
 
   always_ff @(posedge clk_i) begin
-    o1_slot_q     <= r_slot_q;
-    o1_sample_q.i <= saturate(r_i_q);
-    o1_sample_q.q <= saturate(r_q_q);
-    o1_latch_q    <= latch_q[r_slot_q];
-    o1_stamp_lo_q <= stamp_lo;
-    o1_settled_q  <= record_settled_q[r_slot_q];
+    if (r_valid_q) begin
+      o1_slot_q     <= r_slot_q;
+      o1_sample_q.i <= saturate(r_i_q);
+      o1_sample_q.q <= saturate(r_q_q);
+      o1_latch_q    <= latch_q[r_slot_q];
+      o1_stamp_lo_q <= stamp_lo;
+      o1_settled_q  <= record_settled_q[r_slot_q];
+    end
   end
 
   // Finish the stamp and deliver (stage O2)
@@ -332,11 +338,15 @@ module ctr_chan_fir
     end
   end
 
+  // Load the record only when it is delivered, so the wide bus to the
+  // capture holds between deliveries
   always_ff @(posedge clk_i) begin
-    dec_o.slot   <= slot_t'(LANE * SLOTS) | slot_t'(o1_slot_q);
-    dec_o.sample <= o1_sample_q;
-    dec_o.stamp  <= {stamp_hi, o1_stamp_lo_q[HALF_W-1:0]};
-    dec_o.nco    <= o1_latch_q;
+    if (o1_valid_q) begin
+      dec_o.slot   <= slot_t'(LANE * SLOTS) | slot_t'(o1_slot_q);
+      dec_o.sample <= o1_sample_q;
+      dec_o.stamp  <= {stamp_hi, o1_stamp_lo_q[HALF_W-1:0]};
+      dec_o.nco    <= o1_latch_q;
+    end
   end
 
   // Arm at decimation, run one tap a sample and settle on delivery
