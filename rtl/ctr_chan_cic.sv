@@ -63,7 +63,6 @@ module ctr_chan_cic
     r_slot_q     <= slot_i;
     r_flush_q    <= flush_i;
     r_decimate_q <= decimate_i;
-    r_decim_q    <= decim_i;
     for (int p = 0; p < PARTS; p++) begin
       for (int n = 0; n < ORDER; n++) begin
         r_old_q[p][n] <= flush_i ? '0 : integ_state[slot_i][p][n];
@@ -113,7 +112,17 @@ module ctr_chan_cic
     a_slot_q     <= r_slot_q;
     a_flush_q    <= r_flush_q;
     a_decimate_q <= r_decimate_q;
-    a_decim_q    <= r_decim_q;
+  end
+
+  // Carry the decimation only with a decimated sample, so the gain table
+  // input holds between them
+  always_ff @(posedge clk_i) begin
+    if (valid_i && decimate_i) begin
+      r_decim_q <= decim_i;
+    end
+    if (r_valid_q && r_decimate_q) begin
+      a_decim_q <= r_decim_q;
+    end
   end
 
   // Add high halves and write the integrators back (stage B)
@@ -155,11 +164,16 @@ module ctr_chan_cic
   cic_word_t        comb_delay_q [COMB_STAGES+1] [PARTS][  ORDER];
   logic             comb_borrow_q[COMB_STAGES+1] [PARTS][  ORDER];
 
+  // Load the comb stages only for a decimated sample
+  logic             comb_start;
+
+  assign comb_start = a_valid_q && a_decimate_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       comb_valid_q[0] <= 1'b0;
     end else begin
-      comb_valid_q[0] <= a_valid_q && a_decimate_q;
+      comb_valid_q[0] <= comb_start;
     end
   end
 
@@ -174,21 +188,25 @@ module ctr_chan_cic
   );
 
   always_ff @(posedge clk_i) begin
-    comb_slot_q[0]  <= a_slot_q;
-    comb_shift_q[0] <= gain_shift;
-    comb_gain_q[0]  <= gain_word;
+    if (comb_start) begin
+      comb_slot_q[0]  <= a_slot_q;
+      comb_shift_q[0] <= gain_shift;
+      comb_gain_q[0]  <= gain_word;
+    end
   end
 
   // Read the comb delays beside the last integrator add
   for (genvar p = 0; p < PARTS; p++) begin : g_part_c0
     always_ff @(posedge clk_i) begin
-      comb_word_q[0][p][0] <= integ_next[p][ORDER-1];
-      for (int n = 1; n <= ORDER; n++) begin
-        comb_word_q[0][p][n] <= '0;
-      end
-      for (int n = 0; n < ORDER; n++) begin
-        comb_borrow_q[0][p][n] <= 1'b0;
-        comb_delay_q[0][p][n]  <= delay_state[a_slot_q][p][n];
+      if (comb_start) begin
+        comb_word_q[0][p][0] <= integ_next[p][ORDER-1];
+        for (int n = 1; n <= ORDER; n++) begin
+          comb_word_q[0][p][n] <= '0;
+        end
+        for (int n = 0; n < ORDER; n++) begin
+          comb_borrow_q[0][p][n] <= 1'b0;
+          comb_delay_q[0][p][n]  <= delay_state[a_slot_q][p][n];
+        end
       end
     end
   end
@@ -203,9 +221,11 @@ module ctr_chan_cic
     end
 
     always_ff @(posedge clk_i) begin
-      comb_slot_q[st+1]  <= comb_slot_q[st];
-      comb_shift_q[st+1] <= comb_shift_q[st];
-      comb_gain_q[st+1]  <= comb_gain_q[st];
+      if (comb_valid_q[st]) begin
+        comb_slot_q[st+1]  <= comb_slot_q[st];
+        comb_shift_q[st+1] <= comb_shift_q[st];
+        comb_gain_q[st+1]  <= comb_gain_q[st];
+      end
     end
 
     for (genvar p = 0; p < PARTS; p++) begin : g_part
@@ -217,27 +237,31 @@ module ctr_chan_cic
         assign minuend = comb_word_q[st][p][n];
 
         always_ff @(posedge clk_i) begin
-          comb_delay_q[st+1][p][n] <= subtrahend;
-          if (st == n) begin
-            {comb_borrow_q[st+1][p][n], comb_word_q[st+1][p][n+1][HALF_W-1:0]} <=
-                {1'b0, minuend[HALF_W-1:0]} - {1'b0, subtrahend[HALF_W-1:0]};
-            comb_word_q[st+1][p][n+1][CIC_W-1:HALF_W] <= '0;
-          end else if (st == n + 1) begin
-            comb_borrow_q[st+1][p][n] <= 1'b0;
-            comb_word_q[st+1][p][n+1] <= {
-              minuend[CIC_W-1:HALF_W] - subtrahend[CIC_W-1:HALF_W] -
-                  half_t'(comb_borrow_q[st][p][n]),
-              comb_word_q[st][p][n+1][HALF_W-1:0]
-            };
-          end else begin
-            comb_borrow_q[st+1][p][n] <= comb_borrow_q[st][p][n];
-            comb_word_q[st+1][p][n+1] <= comb_word_q[st][p][n+1];
+          if (comb_valid_q[st]) begin
+            comb_delay_q[st+1][p][n] <= subtrahend;
+            if (st == n) begin
+              {comb_borrow_q[st+1][p][n], comb_word_q[st+1][p][n+1][HALF_W-1:0]} <=
+                  {1'b0, minuend[HALF_W-1:0]} - {1'b0, subtrahend[HALF_W-1:0]};
+              comb_word_q[st+1][p][n+1][CIC_W-1:HALF_W] <= '0;
+            end else if (st == n + 1) begin
+              comb_borrow_q[st+1][p][n] <= 1'b0;
+              comb_word_q[st+1][p][n+1] <= {
+                minuend[CIC_W-1:HALF_W] - subtrahend[CIC_W-1:HALF_W] -
+                    half_t'(comb_borrow_q[st][p][n]),
+                comb_word_q[st][p][n+1][HALF_W-1:0]
+              };
+            end else begin
+              comb_borrow_q[st+1][p][n] <= comb_borrow_q[st][p][n];
+              comb_word_q[st+1][p][n+1] <= comb_word_q[st][p][n+1];
+            end
           end
         end
       end
 
       always_ff @(posedge clk_i) begin
-        comb_word_q[st+1][p][0] <= comb_word_q[st][p][0];
+        if (comb_valid_q[st]) begin
+          comb_word_q[st+1][p][0] <= comb_word_q[st][p][0];
+        end
       end
     end
   end
@@ -289,8 +313,10 @@ module ctr_chan_cic
   end
 
   always_ff @(posedge clk_i) begin
-    n1_slot_q <= comb_slot_q[COMB_STAGES];
-    n1_gain_q <= comb_gain_q[COMB_STAGES];
+    if (comb_valid_q[COMB_STAGES]) begin
+      n1_slot_q <= comb_slot_q[COMB_STAGES];
+      n1_gain_q <= comb_gain_q[COMB_STAGES];
+    end
   end
 
   for (genvar p = 0; p < PARTS; p++) begin : g_part_n1
@@ -315,7 +341,9 @@ module ctr_chan_cic
     assign bumped = $signed(top) + ROUND_W'(1);
 
     always_ff @(posedge clk_i) begin
-      n1_rounded_q[p] <= SAMPLE_W'(bumped >>> 1);
+      if (comb_valid_q[COMB_STAGES]) begin
+        n1_rounded_q[p] <= SAMPLE_W'(bumped >>> 1);
+      end
     end
   end
 
@@ -337,8 +365,12 @@ module ctr_chan_cic
   end
 
   always_ff @(posedge clk_i) begin
-    n2_slot_q <= n1_slot_q;
-    n3_slot_q <= n2_slot_q;
+    if (n1_valid_q) begin
+      n2_slot_q <= n1_slot_q;
+    end
+    if (n2_valid_q) begin
+      n3_slot_q <= n2_slot_q;
+    end
   end
 
   for (genvar p = 0; p < PARTS; p++) begin : g_part_n2
@@ -383,9 +415,11 @@ module ctr_chan_cic
   end
 
   always_ff @(posedge clk_i) begin
-    out_slot_o     <= n3_slot_q;
-    out_sample_o.i <= saturated[0];
-    out_sample_o.q <= saturated[1];
+    if (n3_valid_q) begin
+      out_slot_o     <= n3_slot_q;
+      out_sample_o.i <= saturated[0];
+      out_sample_o.q <= saturated[1];
+    end
   end
 
   // Checks
