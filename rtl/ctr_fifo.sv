@@ -68,9 +68,11 @@ module ctr_fifo #(
 
   // Write the entry
   always_ff @(posedge clk_i) begin
-    for (int entry = 0; entry < DEPTH; entry++) begin
-      if (push && write_ptr_q == PTR_W'(entry)) begin
-        storage_q[entry] <= push_data_i;
+    if (push) begin
+      for (int entry = 0; entry < DEPTH; entry++) begin
+        if (write_ptr_q == PTR_W'(entry)) begin
+          storage_q[entry] <= push_data_i;
+        end
       end
     end
   end

@@ -342,6 +342,14 @@ module ctr_wcapture
   // Compare the group heads with each other and with the lane times
   // Each modular comparison is split into a low half, with its borrow, and a
   // high half one stage later, so the view is two cycles old when it is used.
+  logic ab_earlier;
+  logic a_horizon_earlier;
+  logic b_horizon_earlier;
+
+  assign ab_earlier = earlier(early_ab_q);
+  assign a_horizon_earlier = earlier(early_a_horizon_q);
+  assign b_horizon_earlier = earlier(early_b_horizon_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       early_valid_q  <= '0;
@@ -360,16 +368,25 @@ module ctr_wcapture
       view_a_valid_q <= early_valid_q[0];
       view_b_valid_q <= early_valid_q[1];
       view_equal_q <= early_equal_q;
-      view_a_first_q <= earlier(early_ab_q);
-      view_a_done_q <= early_valid_q[2] && earlier(early_a_horizon_q);
-      view_b_done_q <= early_valid_q[3] && earlier(early_b_horizon_q);
+      view_a_first_q <= ab_earlier;
+      view_a_done_q <= early_valid_q[2] && a_horizon_earlier;
+      view_b_done_q <= early_valid_q[3] && b_horizon_earlier;
     end
   end
 
+  // Compare the low halves
+  half_compare_t early_ab;
+  half_compare_t early_a_horizon;
+  half_compare_t early_b_horizon;
+
+  assign early_ab = low_half(time_a, time_b);
+  assign early_a_horizon = low_half(time_a, lane_horizon[1]);
+  assign early_b_horizon = low_half(time_b, lane_horizon[0]);
+
   always_ff @(posedge clk_i) begin
-    early_ab_q <= low_half(time_a, time_b);
-    early_a_horizon_q <= low_half(time_a, lane_horizon[1]);
-    early_b_horizon_q <= low_half(time_b, lane_horizon[0]);
+    early_ab_q <= early_ab;
+    early_a_horizon_q <= early_a_horizon;
+    early_b_horizon_q <= early_b_horizon;
   end
 
   // Low half of a modular comparison
