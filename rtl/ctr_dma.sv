@@ -148,9 +148,20 @@ module ctr_dma
   localparam int unsigned OFFSET_W = RING_INDEX_W + RECORD_SHIFT;
   localparam int unsigned BASE_HIGH_W = AXI_ADDR_W - OFFSET_W;
 
+  logic [NUM_CLIENTS-1:0][RING_INDEX_W-1:0] ring_mask_d;
+  logic [NUM_CLIENTS-1:0][  AXI_ADDR_W-1:0] ring_base_d;
+  logic [NUM_CLIENTS-1:0][ BASE_HIGH_W-1:0] ring_base_next_d;
   logic [NUM_CLIENTS-1:0][RING_INDEX_W-1:0] ring_mask_q;
   logic [NUM_CLIENTS-1:0][  AXI_ADDR_W-1:0] ring_base_q;
   logic [NUM_CLIENTS-1:0][ BASE_HIGH_W-1:0] ring_base_next_q;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLIENTS; c++) begin
+      ring_mask_d[c] = RING_INDEX_W'((32'(1) << ring_cfg_i[c].size_log2) - 1);
+      ring_base_d[c] = ring_cfg_i[c].base;
+      ring_base_next_d[c] = ring_cfg_i[c].base[AXI_ADDR_W-1:OFFSET_W] + BASE_HIGH_W'(1);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -158,11 +169,9 @@ module ctr_dma
       ring_base_q <= '0;
       ring_base_next_q <= '0;
     end else begin
-      for (int c = 0; c < NUM_CLIENTS; c++) begin
-        ring_mask_q[c] <= RING_INDEX_W'((32'(1) << ring_cfg_i[c].size_log2) - 1);
-        ring_base_q[c] <= ring_cfg_i[c].base;
-        ring_base_next_q[c] <= ring_cfg_i[c].base[AXI_ADDR_W-1:OFFSET_W] + BASE_HIGH_W'(1);
-      end
+      ring_mask_q <= ring_mask_d;
+      ring_base_q <= ring_base_d;
+      ring_base_next_q <= ring_base_next_d;
     end
   end
 

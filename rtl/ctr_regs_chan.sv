@@ -134,7 +134,9 @@ module ctr_regs_chan
       active_q  <= reset_cfg();
       pending_q <= 1'b0;
     end else begin
-      shadow_q <= shadow_d;
+      if (write_i) begin
+        shadow_q <= shadow_d;
+      end
       if (copy) begin
         active_q  <= shadow_d;
         pending_q <= 1'b0;

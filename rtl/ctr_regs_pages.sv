@@ -143,6 +143,16 @@ module ctr_regs_pages
   // grows between enables, so a stale copy can refuse a tail write but never
   // admits a wrong one. The copy is zeroed in the first enabled cycle because
   // the ring clears its head only at the end of that cycle.
+  logic [NUM_CLIENTS-1:0][31:0] head_d;
+  logic [NUM_CLIENTS-1:0][31:0] occupancy_d;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
+      head_d[c] = ring_enable_q[c] && !ring_enable_last_q[c] ? '0 : ring_status_i[c].head;
+      occupancy_d[c] = head_q[c] - ring_tail_q[c];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q <= '0;
@@ -150,10 +160,8 @@ module ctr_regs_pages
       occupancy_q <= '0;
     end else begin
       ring_enable_last_q <= ring_enable_q;
-      for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
-        head_q[c] <= ring_enable_q[c] && !ring_enable_last_q[c] ? '0 : ring_status_i[c].head;
-        occupancy_q[c] <= head_q[c] - ring_tail_q[c];
-      end
+      head_q <= head_d;
+      occupancy_q <= occupancy_d;
     end
   end
 
