@@ -385,11 +385,16 @@ records differ between builds.
      - Carrier phase continuity across bursts
    * - ``doppler_zero_crossing``
      - Doppler through zero at closest approach at the pass's peak rate of
-       -419 Hz/s, over 30 ms (843,750 samples) at 90 dB-Hz, where the rms
-       per-burst Doppler error (1.3 Hz) is a ninth of the 12 Hz change. The
-       preparation fails unless the true Doppler, the NCO word of the
-       channel's windows and the measured Doppler of the records all change
-       sign, and the testbench compares the records bit for bit.
+       -419 Hz/s, at 90 dB-Hz. The run holds 16 bursts (517,000 samples,
+       18 ms) with the crossing in the middle, so the Doppler moves by
+       7.4 Hz and the rms per-burst Doppler error (1.1 Hz) is a seventh of
+       that change. The preparation fails unless the true Doppler, the NCO
+       word of the channel's windows and the measured Doppler of the
+       records all change sign, and the testbench compares the records bit
+       for bit. Fewer bursts bring the first and last quarters of the
+       records within the per-burst error of zero. With 12 bursts the
+       preparation fails, because the measured Doppler of those quarters no
+       longer carries the sign of the truth.
    * - ``retune_open_window``
      - Channels retuned while their windows are open
    * - ``edge_peak``
