@@ -258,8 +258,15 @@ the same input sample.
    * - ``sched_cold_quota``
      - Six cold channels of one client with four-burst jobs share a 16-buffer
        quota and all eight slots. ``BUF_IN_USE`` reaches the quota and never
-       passes it, every channel reports a result within 18 windows, and every
-       window yields an acquiring record on the predicted grid.
+       passes it, every channel reports a result within 18 windows (6 in
+       the reduced build), and every window yields an acquiring record on
+       the predicted grid. The stream stops before the start of the window
+       that follows the last channel's first result, and never before the
+       second window, because later windows only repeat the jobs. The last
+       two channels wait for the first four jobs, so their results come
+       about 15 windows after the start in the default build. In the
+       reduced build the one-burst jobs all fit the quota and report within
+       the first window.
      - A cold start that fills the quota with partial jobs
    * - ``sched_moved_job``
      - Five jobs of client 0 finish together. While the last waits for the

@@ -156,6 +156,7 @@ task automatic test_sched_cold_quota();
   apb_data_t drops;
   record_t record;
   int unsigned per_channel[CHANNELS];
+  bit all_reported;
 
   bursts  = COMBINE_EN ? MAX_BURSTS : 1;
   windows = COMBINE_EN ? 18 : 6;
@@ -168,14 +169,27 @@ task automatic test_sched_cold_quota();
   for (int n = 0; n < CHANNELS; n++) setup_channel(n, 0, start, cold_setup(bursts));
   start_stream();
 
-  // Poll buffers in use and results until the last window
+  // Poll buffers in use and results until the window of the last first result
   target = start + longint'(windows) * period - STOP_MARGIN;
   most_in_use = 0;
+  all_reported = 1'b0;
   while (u_source.accepted < target) begin
     read_value(buf_in_use_addr(0), in_use, PROT_PRIV);
     check(in_use <= QUOTA, $sformatf("BUF_IN_USE[0] %0d above the quota %0d", in_use, QUOTA));
     if (in_use > most_in_use) most_in_use = in_use;
     poll_acq(0);
+    if (!all_reported) begin
+      all_reported = 1'b1;
+      for (int n = 0; n < CHANNELS; n++) if (results_of(0, n) == 0) all_reported = 1'b0;
+      if (all_reported) begin
+        windows = int'((u_source.accepted - start) / period) + 1;
+        if (start + longint'(windows) * period - STOP_MARGIN <= u_source.accepted) windows++;
+        if (windows < 2) windows = 2;
+        target = start + longint'(windows) * period - STOP_MARGIN;
+        note($sformatf("every channel has a result at sample %0d, stopping after window %0d",
+                       u_source.accepted, windows - 1));
+      end
+    end
     repeat (ACQ_POLL_CYCLES) @(posedge clk_i);
   end
   u_source.stop();
