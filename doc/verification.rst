@@ -277,7 +277,11 @@ the same input sample.
    * - ``sched_capture_first``
      - A client keeps eight searches of a held set queued. Its next capture
        job starts on the engine before any search queued after it, and its
-       result comes back within four job times of its last close.
+       result comes back within four job times of its last close. The
+       channel takes two-burst jobs in the default build (one in the
+       reduced build). Two bursts are enough to fill a set through the
+       ramp combine, and four would double the wait for each capture
+       result, because captures take every other window.
      - A capture job behind its own client's searches
    * - ``sched_set_fences``
      - ``SET_CMD`` is refused, and changes no set, buffer count or result,

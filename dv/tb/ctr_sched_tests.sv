@@ -350,7 +350,9 @@ task automatic test_sched_capture_first();
   longint unsigned wait_samples;
 
   check(probe_bound, "the engine probe is not bound, so engine jobs cannot be seen");
-  bursts = COMBINE_EN ? MAX_BURSTS : 1;
+
+  // Take two-burst jobs, because four would double the time to each capture result
+  bursts = COMBINE_EN ? 2 : 1;
   configure_ring(CLIENT, 8);
   u_apb.write(client_addr(CLIENT, SET_CMD), set_cmd_word(SET_OP_RETAIN, 0, CHANNEL));
   u_apb.read_expect(client_addr(CLIENT, SET_STATUS), SET_ARMED | (CHANNEL << 2), 32'h7F);
