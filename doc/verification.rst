@@ -428,7 +428,10 @@ records differ between builds.
        reduced build refuses two-burst jobs)
    * - ``edge_rows_single_burst``
      - Single-burst peaks on rows 0 and 63 verified over the guard rows,
-       handed off and tracking, in both builds
+       handed off and tracking, in both builds. The stream ends 1,500
+       samples after the first window in which both channels track, so the
+       run holds seven windows of the first channel and five of the second.
+       The noise is drawn as for the longer run that the case was tuned on.
    * - ``sched_cold_quota``
      - Six cold channels of one client on a 16-buffer quota, whose jobs queue
        for the engine behind each other

@@ -282,10 +282,15 @@ def build_script(case, sources, combine):
 
 def render_samples(case, sources):
     noise = case.get("noise", {})
-    scenario = Scenario(list(sources.values()), case["samples"], cn0_dbhz=noise.get("cn0_dbhz"),
+
+    # Draw the noise over its own span and play the start of it. A run cut short at its end then
+    # keeps the noise, and so the records, of the longer run it was tuned on.
+    span = max(noise.get("samples", case["samples"]), case["samples"])
+    scenario = Scenario(list(sources.values()), span, cn0_dbhz=noise.get("cn0_dbhz"),
                         noise_lsb=noise.get("noise_lsb", 128.0), signal_lsb=noise.get("signal_lsb", 512.0),
                         seed=case.get("seed", 1))
-    return quantize(scenario.render())
+    i, q = quantize(scenario.render())
+    return i[:case["samples"]], q[:case["samples"]]
 
 
 def check_stream_end(model, samples):
