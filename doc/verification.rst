@@ -419,7 +419,10 @@ records differ between builds.
    * - ``axi_backpressure``
      - Per-ring backpressure within the stall bound
    * - ``lock_loss_reacquisition``
-     - Loss of lock after a fade and reacquisition
+     - Loss of lock after a fade and reacquisition. The stream ends 1,500
+       samples after the record of the hand-off window, the first in
+       pull-in, because the run held no later record. The noise is drawn as
+       for the longer run that the case was tuned on.
    * - ``cold_acquisition``
      - Cold acquisition of a single burst ending in tracking
    * - ``combine_edge_rows``
