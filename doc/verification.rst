@@ -451,7 +451,9 @@ records differ between builds.
        with the pole-0.5 gains, at 66 dB-Hz
    * - ``track_rate_limit``
      - The largest gains drive the rate and jerk words to their limits,
-       which the records' Doppler rate shows without a wrap
+       which the records' Doppler rate shows without a wrap. The stream
+       ends 1,500 samples after the sixth record, the last that the longer
+       run gave, and the noise is drawn as for that run.
    * - ``track_low_cn0``
      - 20 dB-Hz with a 15 dB-Hz lock threshold, so noise peaks bring large
        residual frequencies, with the pole-0.9 gains
