@@ -258,8 +258,15 @@ the same input sample.
    * - ``sched_cold_quota``
      - Six cold channels of one client with four-burst jobs share a 16-buffer
        quota and all eight slots. ``BUF_IN_USE`` reaches the quota and never
-       passes it, every channel reports a result within 18 windows, and every
-       window yields an acquiring record on the predicted grid.
+       passes it, every channel reports a result within 18 windows (6 in
+       the reduced build), and every window yields an acquiring record on
+       the predicted grid. The stream stops before the start of the window
+       that follows the last channel's first result, and never before the
+       second window, because later windows only repeat the jobs. The last
+       two channels wait for the first four jobs, so their results come
+       about 15 windows after the start in the default build. In the
+       reduced build the one-burst jobs all fit the quota and report within
+       the first window.
      - A cold start that fills the quota with partial jobs
    * - ``sched_moved_job``
      - Five jobs of client 0 finish together. While the last waits for the
@@ -270,7 +277,11 @@ the same input sample.
    * - ``sched_capture_first``
      - A client keeps eight searches of a held set queued. Its next capture
        job starts on the engine before any search queued after it, and its
-       result comes back within four job times of its last close.
+       result comes back within four job times of its last close. The
+       channel takes two-burst jobs in the default build (one in the
+       reduced build). Two bursts are enough to fill a set through the
+       ramp combine, and four would double the wait for each capture
+       result, because captures take every other window.
      - A capture job behind its own client's searches
    * - ``sched_set_fences``
      - ``SET_CMD`` is refused, and changes no set, buffer count or result,
@@ -385,11 +396,16 @@ records differ between builds.
      - Carrier phase continuity across bursts
    * - ``doppler_zero_crossing``
      - Doppler through zero at closest approach at the pass's peak rate of
-       -419 Hz/s, over 30 ms (843,750 samples) at 90 dB-Hz, where the rms
-       per-burst Doppler error (1.3 Hz) is a ninth of the 12 Hz change. The
-       preparation fails unless the true Doppler, the NCO word of the
-       channel's windows and the measured Doppler of the records all change
-       sign, and the testbench compares the records bit for bit.
+       -419 Hz/s, at 90 dB-Hz. The run holds 16 bursts (517,000 samples,
+       18 ms) with the crossing in the middle, so the Doppler moves by
+       7.4 Hz and the rms per-burst Doppler error (1.1 Hz) is a seventh of
+       that change. The preparation fails unless the true Doppler, the NCO
+       word of the channel's windows and the measured Doppler of the
+       records all change sign, and the testbench compares the records bit
+       for bit. Fewer bursts bring the first and last quarters of the
+       records within the per-burst error of zero. With 12 bursts the
+       preparation fails, because the measured Doppler of those quarters no
+       longer carries the sign of the truth.
    * - ``retune_open_window``
      - Channels retuned while their windows are open
    * - ``edge_peak``
@@ -403,7 +419,10 @@ records differ between builds.
    * - ``axi_backpressure``
      - Per-ring backpressure within the stall bound
    * - ``lock_loss_reacquisition``
-     - Loss of lock after a fade and reacquisition
+     - Loss of lock after a fade and reacquisition. The stream ends 1,500
+       samples after the record of the hand-off window, the first in
+       pull-in, because the run held no later record. The noise is drawn as
+       for the longer run that the case was tuned on.
    * - ``cold_acquisition``
      - Cold acquisition of a single burst ending in tracking
    * - ``combine_edge_rows``
@@ -412,7 +431,10 @@ records differ between builds.
        reduced build refuses two-burst jobs)
    * - ``edge_rows_single_burst``
      - Single-burst peaks on rows 0 and 63 verified over the guard rows,
-       handed off and tracking, in both builds
+       handed off and tracking, in both builds. The stream ends 1,500
+       samples after the first window in which both channels track, so the
+       run holds seven windows of the first channel and five of the second.
+       The noise is drawn as for the longer run that the case was tuned on.
    * - ``sched_cold_quota``
      - Six cold channels of one client on a 16-buffer quota, whose jobs queue
        for the engine behind each other
@@ -429,7 +451,9 @@ records differ between builds.
        with the pole-0.5 gains, at 66 dB-Hz
    * - ``track_rate_limit``
      - The largest gains drive the rate and jerk words to their limits,
-       which the records' Doppler rate shows without a wrap
+       which the records' Doppler rate shows without a wrap. The stream
+       ends 1,500 samples after the sixth record, the last that the longer
+       run gave, and the noise is drawn as for that run.
    * - ``track_low_cn0``
      - 20 dB-Hz with a 15 dB-Hz lock threshold, so noise peaks bring large
        residual frequencies, with the pole-0.9 gains
