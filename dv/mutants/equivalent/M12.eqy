@@ -1,27 +1,28 @@
 # Acquisition map preamble register, fault M12
 # Equivalent: preamble_q is loaded at every job start before it is read, and until the first start preamble_len_q is zero, so every reference symbol is zero and the reset value of preamble_q is never used.
 
-# Start every register from its reset value, then cut out every unchanged block as shared
-# ports, so that only the engine's and the maps' own logic is compared
+# Compare the map alone, from the reset state, with its transforms, RAM and
+# squares cut out as shared ports. The argument above needs nothing outside
+# the map, because it holds for any start the engine can give.
 [gold]
-read_slang -D SYNTHESIS +incdir+gold gold/ctr_pkg.sv gold/ctr_mult.sv gold/ctr_div.sv gold/ctr_ram_1r1w.sv gold/ctr_fft_bf.sv gold/ctr_fft_twiddle.sv gold/ctr_fft16.sv gold/ctr_acq_loader.sv gold/ctr_acq_map.sv gold/ctr_acq_coeff.sv gold/ctr_acq_rings.sv gold/ctr_acq_combine.sv gold/ctr_acq_cfar.sv gold/ctr_acq_peaks.sv gold/ctr_acq_engine.sv --top ctr_acq_engine --keep-hierarchy
-prep -top ctr_acq_engine
+read_slang -D SYNTHESIS +incdir+gold gold/ctr_pkg.sv gold/ctr_mult.sv gold/ctr_ram_1r1w.sv gold/ctr_fft_bf.sv gold/ctr_fft_twiddle.sv gold/ctr_fft16.sv gold/ctr_acq_map.sv --top ctr_acq_map --keep-hierarchy
+prep -top ctr_acq_map
 sim -clock clk_i -resetn rst_ni -rstlen 2 -n 1 -w
-blackbox ctr_acq_loader* ctr_acq_coeff* ctr_acq_combine* ctr_acq_cfar* ctr_acq_peaks* ctr_acq_rings* ctr_fft16* ctr_ram_1r1w* ctr_mult* ctr_div*
+blackbox ctr_fft16* ctr_ram_1r1w* ctr_mult*
 flatten
-expose -evert ctr_acq_engine/t:ctr_*
+expose -evert ctr_acq_map/t:ctr_*
 opt_clean
 
 [gate]
-read_slang -D SYNTHESIS +incdir+gate gate/ctr_pkg.sv gate/ctr_mult.sv gate/ctr_div.sv gate/ctr_ram_1r1w.sv gate/ctr_fft_bf.sv gate/ctr_fft_twiddle.sv gate/ctr_fft16.sv gate/ctr_acq_loader.sv gate/ctr_acq_map.sv gate/ctr_acq_coeff.sv gate/ctr_acq_rings.sv gate/ctr_acq_combine.sv gate/ctr_acq_cfar.sv gate/ctr_acq_peaks.sv gate/ctr_acq_engine.sv --top ctr_acq_engine --keep-hierarchy
-prep -top ctr_acq_engine
+read_slang -D SYNTHESIS +incdir+gate gate/ctr_pkg.sv gate/ctr_mult.sv gate/ctr_ram_1r1w.sv gate/ctr_fft_bf.sv gate/ctr_fft_twiddle.sv gate/ctr_fft16.sv gate/ctr_acq_map.sv --top ctr_acq_map --keep-hierarchy
+prep -top ctr_acq_map
 sim -clock clk_i -resetn rst_ni -rstlen 2 -n 1 -w
-blackbox ctr_acq_loader* ctr_acq_coeff* ctr_acq_combine* ctr_acq_cfar* ctr_acq_peaks* ctr_acq_rings* ctr_fft16* ctr_ram_1r1w* ctr_mult* ctr_div*
+blackbox ctr_fft16* ctr_ram_1r1w* ctr_mult*
 flatten
-expose -evert ctr_acq_engine/t:ctr_*
+expose -evert ctr_acq_map/t:ctr_*
 opt_clean
 
-# Keep the preamble, its length and the reference flags of each map in one partition
+# Keep the preamble, its length and the reference flags in one partition
 [match *]
 gold-nomatch *preamble_q*
 gate-nomatch *preamble_q*
