@@ -7,6 +7,8 @@ import os
 import shutil
 import subprocess
 import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, ".."))
@@ -60,19 +62,25 @@ def main():
     claimed = [i for i, row in rows.items() if row.get("verdict", "").startswith("equivalent")]
     ids = args.ids or sorted(set(scripts) | set(claimed))
 
-    passed = failed = 0
+    # Run the proofs side by side, one partition job each
+    known = [fault for fault in ids if fault in scripts and fault in rows]
     for fault in ids:
-        if fault not in scripts or fault not in rows:
+        if fault not in known:
             print(f"eqy: {fault} has no script or no table row", flush=True)
-            failed += 1
-            continue
-        print(f"eqy: {fault} {rows[fault]['file']}:{rows[fault]['line']} running", flush=True)
-        ok, detail = prove(scripts[fault], rows[fault], args.out, args.jobs, args.timeout)
-        print(f"eqy: {fault} {'PASS' if ok else 'FAIL'} {detail}", flush=True)
-        if ok:
-            passed += 1
-        else:
-            failed += 1
+
+    def one(fault):
+        row = rows[fault]
+        print(f"eqy: {fault} {row['file']}:{row['line']} running", flush=True)
+        start = time.time()
+        ok, detail = prove(scripts[fault], row, args.out, 1, args.timeout)
+        seconds = time.time() - start
+        print(f"eqy: {fault} {'PASS' if ok else 'FAIL'} {detail} {seconds:.0f}s", flush=True)
+        return ok
+
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        results = list(pool.map(one, known))
+    passed = sum(results)
+    failed = len(ids) - passed
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 and passed > 0 else 1
 
