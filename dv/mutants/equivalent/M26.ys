@@ -38,6 +38,6 @@ equiv_make gold gate equiv
 hierarchy -top equiv
 async2sync
 equiv_struct
-equiv_simple -seq 2
+equiv_simple
 equiv_induct -seq 2
 equiv_status -assert
