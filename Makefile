@@ -138,12 +138,13 @@ mutants:
 	  --random-state "$(SIM_RANDOM_STATE)" --jobs $(JOBS) dv/mutants/mutants.tsv
 
 # Equivalence proofs of the faults that no test can catch, beside the
-# simulations in CI. The proof of M12 had not finished after 30 minutes on
-# 2 jobs at a load average of 45 on 8 cores.
+# simulations in CI, MUTANT_PROOF_JOBS of them at once. The longest took
+# about 6 minutes on two cores at a load average of 40 on 8 cores, and a
+# proof that has not ended after 20 minutes fails.
 MUTANT_PROOF_JOBS ?= 2
 mutant-proofs:
 	$(PYTHON) dv/mutants/equivalent/run_eqy.py --out $(BUILD)/eqy --jobs $(MUTANT_PROOF_JOBS) \
-	  --timeout 3600
+	  --timeout 1200
 
 # Line and branch coverage of the unit and top-level simulations, with the cover points
 # The model cases run six to ten times slower with coverage than in the
