@@ -132,9 +132,10 @@ load-verilator:
 	  --out $(BUILD)/load --windows $(LOAD_WINDOWS) --window-samples $(LOAD_WINDOW_SAMPLES) \
 	  $(LOAD_WEIGHTS)
 
-# Deliberate one-line faults, each run against its listed test
+# Deliberate one-line faults, each run against its listed test. A mutant is
+# killed by its first failed check, so SIM_STOP_AT_FAILURE ends the run there.
 mutants:
-	$(PYTHON) dv/mutants/run_mutants.py --sim "$(SIM_RUN)" --out $(BUILD)/mutants \
+	$(PYTHON) dv/mutants/run_mutants.py --sim "$(SIM_RUN) $(SIM_STOP_AT_FAILURE)" --out $(BUILD)/mutants \
 	  --random-state "$(SIM_RANDOM_STATE)" --jobs $(JOBS) dv/mutants/mutants.tsv
 
 # Equivalence proofs of the faults that no test can catch, beside the

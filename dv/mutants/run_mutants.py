@@ -52,8 +52,9 @@ def run_mutant(row, tests, sim, out_root):
     if not matching:
         return row, "error", f"no test named {row['test']}"
     # Run in the copy; the output folder is absolute, so nothing else depends on the cwd
-    _, passed, detail, _ = run_tests.run_one(dict(matching[0]), sim, os.path.join(work, "run"),
-                                             cwd=work)
+    _, passed, detail, seconds = run_tests.run_one(dict(matching[0]), sim,
+                                                   os.path.join(work, "run"), cwd=work)
+    detail = f"{detail}, {seconds:.0f}s"
     log = os.path.join(work, "run", row["test"], "sim.log")
     text = open(log, encoding="utf-8", errors="replace").read() if os.path.exists(log) else ""
     if passed:
