@@ -104,9 +104,12 @@ def main():
     print(f"running {len(rows)} mutants on {args.jobs} jobs, longest test first", flush=True)
     killed = survived = other = known = 0
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_mutant, r, tests, args.sim, args.out) for r in rows]
+        futures = {pool.submit(run_mutant, r, tests, args.sim, args.out): r for r in rows}
         for future in as_completed(futures):
-            row, outcome, detail = future.result()
+            try:
+                row, outcome, detail = future.result()
+            except Exception as error:  # pylint: disable=broad-except
+                row, outcome, detail = futures[future], "error", f"runner error: {error}"
             print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {outcome}: {detail}",
                   flush=True)
             if outcome == "killed":
