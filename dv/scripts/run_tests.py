@@ -6,6 +6,7 @@ import hashlib
 import os
 import re
 import shlex
+import shutil
 import subprocess
 import sys
 import threading
@@ -156,7 +157,10 @@ def run_all(tests, sim, out, jobs, cache, report):
     so every worker has a cache folder of its own. The shortest test of each
     image runs first, in a folder of the image's own, and the others wait for
     it, so the image is compiled once and hard-linked into the workers'
-    folders (a run touches an image but never rewrites it). A worker takes
+    folders (a run touches an image but never rewrites it). A run on a
+    finished link is several times faster than one that builds it, so the
+    link left by the longest run of each image so far is copied aside, and a
+    worker's first run of that image starts on a copy of it. A worker takes
     the longest waiting test of an image it holds, if there is one."""
     pending = list(tests)
     leads = {}
@@ -166,6 +170,7 @@ def run_all(tests, sim, out, jobs, cache, report):
     number = {key: hashlib.sha1(key.encode()).hexdigest()[:12] for key in leads}
     ready = set() if cache else set(leads)
     home = {}
+    kept = {}
     lock = threading.Condition()
 
     def folder(name):
@@ -182,6 +187,39 @@ def run_all(tests, sim, out, jobs, cache, report):
                 return test
         return next((t for t in pending if t["key"] in ready), None)
 
+    def copy(source, target):
+        try:
+            shutil.copyfile(source, target + ".part")
+            os.replace(target + ".part", target)
+        except OSError as error:
+            print(f"{source} not copied: {error}", flush=True)
+            if os.path.exists(target + ".part"):
+                os.remove(target + ".part")
+
+    def stems(path):
+        return [entry[:-len(".image")] for entry in os.listdir(path) if entry.endswith(".image")]
+
+    def keep(own, key, seconds):
+        """Keep a copy of the link that the longest run of an image so far has left."""
+        if seconds <= kept.get(key, 0.0):
+            return
+        store = folder(f"link-{number[key]}")
+        for stem in stems(folder(f"image-{number[key]}")):
+            link = os.path.join(own, stem + ".link")
+            if os.path.exists(link) and not os.path.exists(os.path.join(own, stem + ".slow")):
+                copy(link, os.path.join(store, stem + ".link"))
+                kept[key] = seconds
+
+    def seed(source, own, key):
+        """Hard-link the image into a worker's folder, with a copy of the kept link."""
+        store = folder(f"link-{number[key]}")
+        for stem in stems(source):
+            if not os.path.exists(os.path.join(own, stem + ".image")):
+                os.link(os.path.join(source, stem + ".image"), os.path.join(own, stem + ".image"))
+            if os.path.exists(os.path.join(store, stem + ".link")) and not any(
+                    os.path.exists(os.path.join(own, stem + kind)) for kind in (".link", ".slow")):
+                copy(os.path.join(store, stem + ".link"), os.path.join(own, stem + ".link"))
+
     def work(worker):
         held = set()
         while True:
@@ -194,25 +232,27 @@ def run_all(tests, sim, out, jobs, cache, report):
                 if test is None:
                     return
                 pending.remove(test)
-                if leads[test["key"]] is test:
-                    home[test["key"]] = worker
-            option = ""
-            if cache:
-                first = f"image-{number[test['key']]}"
-                name = first if home.get(test["key"]) == worker else f"w{worker}"
-                own, source = folder(name), folder(first)
-                for image in os.listdir(source):
-                    if image.endswith(".image") and not os.path.exists(os.path.join(own, image)):
-                        os.link(os.path.join(source, image), os.path.join(own, image))
-                option = cache.format(worker=name)
+                key = test["key"]
+                if leads[key] is test:
+                    home[key] = worker
+                option = ""
+                if cache:
+                    first = f"image-{number[key]}"
+                    name = first if home.get(key) == worker else f"w{worker}"
+                    own, source = folder(name), folder(first)
+                    if name != first:
+                        seed(source, own, key)
+                    option = cache.format(worker=name)
             try:
                 result = run_one(test, sim, out, cache=option)
             except Exception as error:  # pylint: disable=broad-except
                 result = (test, False, f"runner error: {error}", 0.0)
             with lock:
                 report(*result)
-                held.add(test["key"])
-                ready.add(test["key"])
+                if cache and not result[2].startswith(("wall-clock", "runner error", "preparation")):
+                    keep(own, key, result[3])
+                held.add(key)
+                ready.add(key)
                 lock.notify_all()
 
     threads = [threading.Thread(target=work, args=(n,)) for n in range(jobs)]
