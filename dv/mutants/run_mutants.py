@@ -52,8 +52,9 @@ def run_mutant(row, tests, sim, out_root):
     if not matching:
         return row, "error", f"no test named {row['test']}"
     # Run in the copy; the output folder is absolute, so nothing else depends on the cwd
-    _, passed, detail, _ = run_tests.run_one(dict(matching[0]), sim, os.path.join(work, "run"),
-                                             cwd=work)
+    _, passed, detail, seconds = run_tests.run_one(dict(matching[0]), sim,
+                                                   os.path.join(work, "run"), cwd=work)
+    detail = f"{detail}, {seconds:.0f}s"
     log = os.path.join(work, "run", row["test"], "sim.log")
     text = open(log, encoding="utf-8", errors="replace").read() if os.path.exists(log) else ""
     if passed:
@@ -103,9 +104,12 @@ def main():
     print(f"running {len(rows)} mutants on {args.jobs} jobs, longest test first", flush=True)
     killed = survived = other = known = 0
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_mutant, r, tests, args.sim, args.out) for r in rows]
+        futures = {pool.submit(run_mutant, r, tests, args.sim, args.out): r for r in rows}
         for future in as_completed(futures):
-            row, outcome, detail = future.result()
+            try:
+                row, outcome, detail = future.result()
+            except Exception as error:  # pylint: disable=broad-except
+                row, outcome, detail = futures[future], "error", f"runner error: {error}"
             print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {outcome}: {detail}",
                   flush=True)
             if outcome == "killed":
