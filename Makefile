@@ -152,12 +152,14 @@ mutant-proofs:
 # the tracking abort of ctr_top. COVERAGE_TOP=. runs every top-level test.
 COVERAGE_TOP ?= ^((regs_reset|regs_access|regs_limits|first_cycle|pps_latch|irq_set_clear|irq_threshold|sample_count_carry|quota_in_use|case_track_warm|case_cold_acquisition)\.|case_retune_open_window\.default$$)
 COVERAGE_LISTS ?= dv/tests/unit.txt dv/tests/tests.txt:$(COVERAGE_TOP)
-COVERAGE_BUILD_JOBS ?= 2
+# Builds and runs share the JOBS cores, and a build compiles on up to
+# COVERAGE_BUILD_JOBS of them. RECORD=1 keeps the times in dv/coverage/durations.txt.
+COVERAGE_BUILD_JOBS ?= $(JOBS)
 coverage:
 	@echo 'coverage: Verilator on $(COVERAGE_LISTS), floor 90% of lines and branches'
 	$(PYTHON) dv/coverage/run_coverage.py --verilator $(VERILATOR) --out $(BUILD)/coverage \
 	  --jobs $(JOBS) --build-jobs $(COVERAGE_BUILD_JOBS) --only "$(ONLY)" \
-	  $(foreach list,$(COVERAGE_LISTS),'$(list)')
+	  $(if $(RECORD),--record) $(foreach list,$(COVERAGE_LISTS),'$(list)')
 
 # Proofs of the ring, reservation and buffer pool properties
 formal:

@@ -2,6 +2,9 @@
 """Line, branch and cover-point coverage of the RTL from the test lists."""
 
 import argparse
+import contextlib
+import heapq
+import itertools
 import json
 import os
 import re
@@ -24,6 +27,35 @@ ERROR_LINE = re.compile(r"%Error|Assertion failed")
 
 def log(message):
     print(message, flush=True)
+
+
+class Slots:
+    """Cores shared by builds and runs, given to the most urgent waiting task first."""
+
+    def __init__(self, count):
+        self.free = count
+        self.cond = threading.Condition()
+        self.waiting = []
+        self.order = itertools.count()
+
+    @contextlib.contextmanager
+    def hold(self, want, priority):
+        """Hold up to want cores, and at least one, while the body runs."""
+        entry = (-priority, next(self.order))
+        with self.cond:
+            heapq.heappush(self.waiting, entry)
+            while self.waiting[0] != entry or self.free < 1:
+                self.cond.wait()
+            heapq.heappop(self.waiting)
+            granted = min(want, self.free)
+            self.free -= granted
+            self.cond.notify_all()
+        try:
+            yield granted
+        finally:
+            with self.cond:
+                self.free += granted
+                self.cond.notify_all()
 
 
 def expand_list(path, seen=None):
@@ -95,7 +127,8 @@ def sources_of(command):
     return files
 
 
-def build_one(args, key, test, build_args):
+def build_one(args, key, test, build_args, slots, priority):
+    """Generate and compile one testbench; return (ok, binary, figures, reused)."""
     obj = os.path.join(args.out, "obj", key)
     os.makedirs(obj, exist_ok=True)
     command = build_command(args, test, build_args, obj)
@@ -109,21 +142,27 @@ def build_one(args, key, test, build_args):
         built = os.path.getmtime(binary)
         if same and all(os.path.getmtime(f) < built for f in sources_of(command)
                         if os.path.exists(f)):
-            return True, binary, 0.0, True
+            return True, binary, {}, True
 
-    start = time.time()
     if os.path.exists(stamp):
         os.remove(stamp)
+    figures = {}
     with open(os.path.join(obj, "build.log"), "w", encoding="utf-8") as handle:
-        # Compile at -O1, because gcc at Verilator's default -Os spent over ten minutes on
-        # single files of this design's generated C++ where -O1 took seconds
-        built = verilate.build(command, obj, test["top"], args.build_jobs, args.opt_fast,
-                               log=handle)
-    ok = built and os.path.exists(binary)
+        # Generate on one core, then compile on as many as are free, up to the build jobs
+        with slots.hold(1, priority):
+            ok, figures["generate"], figures["generate_cpu"] = verilate.generate(command, handle)
+        if ok:
+            # Compile at -O1, because gcc at Verilator's default -Os spent over ten minutes on
+            # single files of this design's generated C++ where -O1 took seconds
+            with slots.hold(args.build_jobs, priority) as granted:
+                figures["jobs"] = granted
+                ok, figures["compile"], figures["compile_cpu"] = verilate.compile_model(
+                    obj, test["top"], granted, args.opt_fast, args.plain_mb, handle)
+    ok = ok and os.path.exists(binary)
     if ok:
         with open(stamp, "w", encoding="utf-8") as handle:
             handle.write(shlex.join(command))
-    return ok, binary, time.time() - start, False
+    return ok, binary, figures, False
 
 
 # Run
@@ -135,8 +174,13 @@ def prepare(test, out):
             command = step.replace("{out}", out)
             handle.write(f"$ {command}\n")
             handle.flush()
-            result = subprocess.run(command, shell=True, stdout=handle, stderr=subprocess.STDOUT,
-                                    timeout=test["timeout"], check=False)
+            try:
+                result = subprocess.run(command, shell=True, stdout=handle,
+                                        stderr=subprocess.STDOUT, timeout=test["timeout"],
+                                        check=False)
+            except subprocess.TimeoutExpired:
+                handle.write("wall-clock time-out\n")
+                return False
             if result.returncode != 0:
                 return False
     return True
@@ -190,10 +234,22 @@ def run_one(test, binary, out, run_args):
 def merge(args, files, target):
     command = [args.verilator_coverage, "--write", target + ".dat", "--write-info",
                target + ".info"] + files
-    result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                            check=False)
+    for written in (target + ".dat", target + ".info"):
+        if os.path.exists(written):
+            os.remove(written)
+    try:
+        result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                text=True, check=False)
+    except OSError as error:
+        sys.exit(f"coverage merge could not run: {error}")
     if result.returncode != 0:
         sys.exit(f"coverage merge failed: {result.stdout}")
+    for written in (target + ".dat", target + ".info"):
+        if not os.path.exists(written):
+            sys.exit(f"coverage merge wrote no {written}")
+
+
+LCOV_RECORDS = ("TN:", "FN:", "FNDA:", "FNF:", "FNH:", "LF:", "LH:", "BRF:", "BRH:")
 
 
 def read_info(path):
@@ -202,19 +258,27 @@ def read_info(path):
     branches = defaultdict(dict)
     current = None
     with open(path, encoding="utf-8") as handle:
-        for text in handle:
+        for number, text in enumerate(handle, 1):
             text = text.strip()
-            if text.startswith("SF:"):
-                current = os.path.normpath(text[3:])
-            elif text.startswith("DA:"):
-                number, count = text[3:].split(",")[:2]
-                line = int(number)
-                lines[current][line] = lines[current].get(line, 0) + int(count)
-            elif text.startswith("BRDA:"):
-                number, block, branch, count = text[5:].split(",")
-                key = (int(number), block, branch)
-                hits = 0 if count == "-" else int(count)
-                branches[current][key] = branches[current].get(key, 0) + hits
+            try:
+                if text.startswith("SF:"):
+                    current = os.path.normpath(text[3:])
+                elif text.startswith("DA:"):
+                    line, count = text[3:].split(",")[:2]
+                    lines[current][int(line)] = lines[current].get(int(line), 0) + int(count)
+                elif text.startswith("BRDA:"):
+                    line, block, branch, count = text[5:].split(",")
+                    key = (int(line), block, branch)
+                    hits = 0 if count == "-" else int(count)
+                    branches[current][key] = branches[current].get(key, 0) + hits
+                elif not text or text == "end_of_record" or text.startswith(LCOV_RECORDS):
+                    continue
+                else:
+                    raise ValueError("unknown record")
+                if current is None:
+                    raise ValueError("record before the first source file")
+            except ValueError as error:
+                sys.exit(f"{path}:{number}: cannot read {text!r} ({error})")
     return lines, branches
 
 
@@ -222,10 +286,12 @@ def read_points(path):
     """Hit counts of user cover points by hierarchical name."""
     points = defaultdict(int)
     with open(path, encoding="latin-1") as handle:
-        for text in handle:
-            if not text.startswith("C '"):
+        for number, text in enumerate(handle, 1):
+            if text.startswith("# ") and number == 1:
                 continue
-            body, _, count = text.rstrip().rpartition("' ")
+            body, _, count = text.rstrip("\n").rpartition("' ")
+            if not text.startswith("C '") or not count.isdigit():
+                sys.exit(f"{path}:{number}: cannot read the coverage point {text[:80]!r}")
             fields = dict(item.split("\x02", 1) for item in body[3:].split("\x01") if "\x02" in item)
             if not fields.get("page", "").startswith("v_user"):
                 continue
@@ -354,17 +420,105 @@ def report_files(handle, title, paths, lines, branches, exclusions, target, comp
     return misses + (1 if total_low else 0)
 
 
+def estimates(args, builds):
+    """Expected seconds of each build and test, from this runner's record or the simulator's."""
+    recorded = read_durations(args.record_file)
+    fallback = read_durations(args.durations)
+    for entry in builds.values():
+        top = entry["test"]["top"] == "ctr_tb"
+        entry["estimate"] = recorded.get("build:" + entry["key"], 1800 if top else 120)
+        for test, _, _ in entry["tests"]:
+            test["estimate"] = recorded.get(test["name"], fallback.get(test["name"], 60))
+        # Start the builds whose longest chain of build and run ends last
+        entry["priority"] = entry["estimate"] + max(t["estimate"] for t, _, _ in entry["tests"])
+
+
+def run_all(args, builds):
+    """Build every testbench once and run its tests, the longest chains first."""
+    estimates(args, builds)
+    slots = Slots(args.jobs)
+    results = {}
+    figures = {}
+    lock = threading.Lock()
+    wall_start = time.time()
+    log(f"coverage: {sum(len(e['tests']) for e in builds.values())} tests in {len(builds)} "
+        f"builds on {args.jobs} jobs, builds with the longest chains first")
+
+    def run_test(entry, test, out, run_args, binary):
+        with slots.hold(1, test["estimate"]):
+            if not prepare(test, out):
+                passed, detail, seconds = False, f"preparation failed, log {out}/prep.log", 0.0
+            else:
+                passed, detail, seconds = run_one(test, binary, out, run_args)
+        log(f"{'PASS' if passed else 'FAIL'} {test['name']} {detail} {seconds:.0f}s")
+        with lock:
+            results[test["name"]] = (passed, detail)
+            figures[test["name"]] = seconds
+
+    def build_and_run(entry, pool):
+        ok, binary, built, reused = build_one(args, entry["key"], entry["test"], entry["args"],
+                                              slots, entry["priority"])
+        if reused:
+            log(f"REUSED {entry['key']}, {len(entry['tests'])} tests")
+        else:
+            log(f"{'BUILT' if ok else 'BUILD FAILED'} {entry['key']} generated in "
+                f"{built.get('generate', 0):.0f}s ({built.get('generate_cpu', 0):.0f}s CPU), "
+                f"compiled on {built.get('jobs', 0)} jobs in {built.get('compile', 0):.0f}s "
+                f"({built.get('compile_cpu', 0):.0f}s CPU), {len(entry['tests'])} tests")
+            with lock:
+                figures["build:" + entry["key"]] = built.get("generate", 0) + built.get("compile", 0)
+        runs = []
+        for test, out, run_args in entry["tests"]:
+            if ok:
+                runs.append(pool.submit(run_test, entry, test, out, run_args, binary))
+            else:
+                with lock:
+                    results[test["name"]] = (False, "build failed, log "
+                                             f"{args.out}/obj/{entry['key']}/build.log")
+        return runs
+
+    # Every build and run waits for cores in its own thread
+    workers = len(builds) + sum(len(e["tests"]) for e in builds.values())
+    with ThreadPoolExecutor(max_workers=workers) as pool:
+        build_futures = [pool.submit(build_and_run, entry, pool) for entry in builds.values()]
+        for future in build_futures:
+            for run in future.result():
+                run.result()
+    wall = time.time() - wall_start
+    log(f"coverage: builds and simulations took {wall:.0f}s of wall time on {args.jobs} jobs")
+
+    # Keep the seconds of this run, to order the next
+    if args.record:
+        recorded = read_durations(args.record_file)
+        recorded.update({name: round(seconds) for name, seconds in figures.items()
+                         if seconds > 0})
+        with open(args.record_file, "w", encoding="utf-8") as handle:
+            handle.write("# Generated by dv/coverage/run_coverage.py --record\n")
+            handle.write("# Seconds of each coverage build and run, to start the longest "
+                         "chains first\n")
+            for name, seconds in sorted(recorded.items(), key=lambda item: -item[1]):
+                handle.write(f"{name} {seconds:.0f}\n")
+    return results
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("lists", nargs="*", default=["dv/tests/unit.txt"])
     parser.add_argument("--out", default="build/coverage")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--build-jobs", type=int, default=2)
+    parser.add_argument("--build-jobs", type=int, default=0,
+                        help="most compile jobs of one build, all jobs when 0")
     parser.add_argument("--opt-fast", default="-O1",
                         help="C++ optimization of the model's fast code")
+    parser.add_argument("--plain-mb", type=float, default=4.0,
+                        help="fast-path files over this size compile at -O0")
     parser.add_argument("--only", default="")
     parser.add_argument("--durations", default="dv/tests/durations.txt",
-                        help="recorded seconds per test, to start the longest first")
+                        help="the simulator's seconds per test, for tests not yet recorded here")
+    parser.add_argument("--record-file", default="dv/coverage/durations.txt",
+                        help="seconds per coverage build and run, to start the longest first")
+    parser.add_argument("--record", action="store_true",
+                        help="keep this run's seconds in the record file")
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--rtl-list", default="rtl/ctr.f")
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
@@ -377,6 +531,7 @@ def main():
     parser.add_argument("--report-only", action="store_true",
                         help="report from the coverage data of an earlier run")
     args = parser.parse_args()
+    args.build_jobs = args.build_jobs or args.jobs
 
     # Take a list whole, or as PATH:PATTERN only its tests whose names match
     tests = []
@@ -408,61 +563,7 @@ def main():
 
     results = {}
     if not args.report_only:
-        durations = read_durations(args.durations)
-        unknown = float("inf")
-        for entry in builds.values():
-            entry["tests"].sort(key=lambda item: -durations.get(item[0]["name"], unknown))
-            entry["load"] = sum(durations.get(item[0]["name"], unknown) for item in entry["tests"])
-        order = sorted(builds.values(), key=lambda entry: -entry["load"])
-        log(f"coverage: {len(tests)} tests in {len(builds)} builds on {args.jobs} jobs, "
-            "builds with the longest tests first")
-        wall_start = time.time()
-        lock = threading.Lock()
-        pending = []
-
-        def run_test(entry, test, out, run_args, binary):
-            if not entry["prepared"].get(test["name"]):
-                return test, False, f"preparation failed, log {out}/prep.log", 0.0
-            passed, detail, run_seconds = run_one(test, binary, out, run_args)
-            log(f"{'PASS' if passed else 'FAIL'} {test['name']} {detail} {run_seconds:.0f}s")
-            return test, passed, detail, run_seconds
-
-        def build_and_queue(entry, pool):
-            entry["prepared"] = {}
-            for test, out, _ in entry["tests"]:
-                entry["prepared"][test["name"]] = prepare(test, out)
-            ok, binary, seconds, reused = build_one(args, entry["key"], entry["test"],
-                                                    entry["args"])
-            state = "REUSED" if reused else ("BUILT" if ok else "BUILD FAILED")
-            log(f"{state} {entry['key']} {seconds:.0f}s, {len(entry['tests'])} tests")
-            outcome = []
-            for test, out, run_args in entry["tests"]:
-                if not ok:
-                    outcome.append((test, False, "build failed, log "
-                                    f"{args.out}/obj/{entry['key']}/build.log", 0.0))
-                else:
-                    with lock:
-                        pending.append(pool.submit(run_test, entry, test, out, run_args, binary))
-            return outcome
-
-        # Builds go first; each queues its tests behind the builds still waiting
-        with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            build_futures = [pool.submit(build_and_queue, entry, pool) for entry in order]
-            for future in build_futures:
-                for test, passed, detail, _ in future.result():
-                    results[test["name"]] = (passed, detail)
-            while True:
-                with lock:
-                    waiting = [f for f in pending if not f.done()]
-                    finished = [f for f in pending if f.done()]
-                for future in finished:
-                    test, passed, detail, _ = future.result()
-                    results[test["name"]] = (passed, detail)
-                if not waiting:
-                    break
-                waiting[0].result()
-        log(f"coverage: simulations took {time.time() - wall_start:.0f}s of wall time "
-            f"on {args.jobs} jobs")
+        results = run_all(args, builds)
 
     # Keep the outcomes, so a later report-only pass can show them
     results_path = os.path.join(args.out, "results.json")
@@ -494,9 +595,9 @@ def main():
         handle.write("\nTests\n")
         for test in tests:
             passed, detail = results.get(test["name"], (None, "not run in this pass"))
-            state = "PASS" if passed else ("-" if passed is None else "FAIL")
-            handle.write(f"{state:5} {test['name']:36} {detail}\n")
-            if passed is False:
+            state = "PASS" if passed else ("NOT RUN" if passed is None else "FAIL")
+            handle.write(f"{state:7} {test['name']:36} {detail}\n")
+            if not passed:
                 misses += 1
 
         # Figures of each unit from its own tests
