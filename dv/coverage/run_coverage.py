@@ -446,7 +446,8 @@ def run_all(args, builds):
 
     def run_test(entry, test, out, run_args, binary):
         with slots.hold(1, test["estimate"]):
-            if not prepare(test, out):
+            if not entry["prepared"].get(test["name"], True) or (
+                    test["name"] not in entry["prepared"] and not prepare(test, out)):
                 passed, detail, seconds = False, f"preparation failed, log {out}/prep.log", 0.0
             else:
                 passed, detail, seconds = run_one(test, binary, out, run_args)
@@ -456,6 +457,11 @@ def run_all(args, builds):
             figures[test["name"]] = seconds
 
     def build_and_run(entry, pool):
+        # Prepare first the tests whose generated files are compiled in
+        entry["prepared"] = {}
+        for test, out, _ in entry["tests"]:
+            if any(out in arg for arg in entry["args"]):
+                entry["prepared"][test["name"]] = prepare(test, out)
         ok, binary, built, reused = build_one(args, entry["key"], entry["test"], entry["args"],
                                               slots, entry["priority"])
         if reused:
