@@ -154,12 +154,15 @@ COVERAGE_TOP ?= ^((regs_reset|regs_access|regs_limits|first_cycle|pps_latch|irq_
 COVERAGE_LISTS ?= dv/tests/unit.txt dv/tests/tests.txt:$(COVERAGE_TOP)
 # Builds and runs share the JOBS cores, and a build compiles on up to
 # COVERAGE_BUILD_JOBS of them. RECORD=1 keeps the times in dv/coverage/durations.txt.
+# BUILD_ONLY=1 builds the images and runs nothing, so that they can be made
+# beside other steps and found up to date by the coverage run.
 COVERAGE_BUILD_JOBS ?= $(JOBS)
 coverage:
 	@echo 'coverage: Verilator on $(COVERAGE_LISTS), floor 90% of lines and branches'
 	$(PYTHON) dv/coverage/run_coverage.py --verilator $(VERILATOR) --out $(BUILD)/coverage \
 	  --jobs $(JOBS) --build-jobs $(COVERAGE_BUILD_JOBS) --only "$(ONLY)" \
-	  $(if $(RECORD),--record) $(foreach list,$(COVERAGE_LISTS),'$(list)')
+	  $(if $(RECORD),--record) $(if $(BUILD_ONLY),--build-only) \
+	  $(foreach list,$(COVERAGE_LISTS),'$(list)')
 
 # Proofs of the ring, reservation and buffer pool properties
 formal:

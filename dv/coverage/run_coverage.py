@@ -475,7 +475,10 @@ def run_all(args, builds):
                 figures["build:" + entry["key"]] = built.get("generate", 0) + built.get("compile", 0)
         runs = []
         for test, out, run_args in entry["tests"]:
-            if ok:
+            if ok and args.build_only:
+                with lock:
+                    results[test["name"]] = (None, "built, not run")
+            elif ok:
                 runs.append(pool.submit(run_test, entry, test, out, run_args, binary))
             else:
                 with lock:
@@ -534,6 +537,9 @@ def main():
                              "with its reason; reported but not failing the run")
     parser.add_argument("--verilator", default="verilator")
     parser.add_argument("--verilator-coverage", default="verilator_coverage")
+    parser.add_argument("--build-only", action="store_true",
+                        help="build every testbench of the selection and run nothing, so "
+                             "that a later run finds them up to date")
     parser.add_argument("--report-only", action="store_true",
                         help="report from the coverage data of an earlier run")
     args = parser.parse_args()
@@ -570,6 +576,11 @@ def main():
     results = {}
     if not args.report_only:
         results = run_all(args, builds)
+    if args.build_only:
+        failed = sorted(name for name, (passed, _) in results.items() if passed is False)
+        log(f"coverage: {len(builds)} builds ready" if not failed else
+            f"coverage: builds failed for {' '.join(failed)}")
+        return 1 if failed else 0
 
     # Keep the outcomes, so a later report-only pass can show them
     results_path = os.path.join(args.out, "results.json")
