@@ -23,6 +23,7 @@ import verilate  # noqa: E402 pylint: disable=wrong-import-position
 
 COMPILE_PREFIXES = ("+incdir+", "+define+", "-G", "-D")
 ERROR_LINE = re.compile(r"%Error|Assertion failed")
+CPU_LINE = re.compile(r"Verilator: cpu ([0-9.]+) s on")
 
 
 def log(message):
@@ -226,7 +227,8 @@ def run_one(test, binary, out, run_args):
         return False, "no summary line", seconds
     if failed or not passed or errors:
         return False, f"{passed} passed, {failed} failed, {errors} error lines", seconds
-    return True, f"{passed} checks passed", seconds
+    cpu = CPU_LINE.search(result.stdout)
+    return True, f"{passed} checks passed" + (f", {cpu.group(1)} s CPU" if cpu else ""), seconds
 
 
 # Coverage data
