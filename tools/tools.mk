@@ -7,6 +7,8 @@ SIM_RUN ?= poppy sim --threads 1
 # Compiled images kept between runs, a folder for each runner worker
 SIM_CACHE ?= --cache $(abspath $(BUILD))/sim-cache/{worker}
 SIM_RANDOM_STATE ?= --two-state=random:{seed} --two-state-module {module}
+# End a run at its first error, for the deliberate faults
+SIM_STOP_AT_FAILURE ?= --stop-after-errors 1
 
 # Whole-design read for latches, loops, undriven and multiply driven nets
 ELAB_CHECK ?= gatesyn lint --rules chip --no-latches --portable
