@@ -148,11 +148,11 @@ mutant-proofs:
 	  --timeout 1200
 
 # Line and branch coverage of the unit and top-level simulations, with the cover points
-# The model cases run six to ten times slower with coverage than in the
-# simulator, so CI takes the short directed top-level tests, two model cases
-# on both builds and case_retune_open_window, whose disabled channel takes
-# the tracking abort of ctr_top. COVERAGE_TOP=. runs every top-level test.
-COVERAGE_TOP ?= ^((regs_reset|regs_access|regs_limits|first_cycle|pps_latch|irq_set_clear|irq_threshold|sample_count_carry|quota_in_use|case_track_warm|case_cold_acquisition)\.|case_retune_open_window\.default$$)
+# Verilator runs the top level at about 1,500 to 2,000 cycles a second with
+# coverage, so a model case costs it half an hour of CPU. CI therefore takes
+# the short directed top-level tests, which every build runs in the simulator
+# with the model cases. COVERAGE_TOP=. runs every top-level test.
+COVERAGE_TOP ?= ^(regs_reset|regs_access|regs_limits|first_cycle|pps_latch|irq_set_clear|irq_threshold|sample_count_carry|quota_in_use)\.
 COVERAGE_LISTS ?= dv/tests/unit.txt dv/tests/tests.txt:$(COVERAGE_TOP)
 # Builds and runs share the JOBS cores, and a build compiles on up to
 # COVERAGE_BUILD_JOBS of them. RECORD=1 keeps the times in dv/coverage/durations.txt.
