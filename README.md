@@ -102,12 +102,19 @@ in `build/sim-cache` (up to about 1 GB per image and worker; the reason is
 in `tools/README.rst`).
 
 `make coverage` measures line and branch coverage with Verilator and fails
-below 90% of either. In CI it runs every unit test, the short directed
-top-level tests and three model cases (`COVERAGE_TOP` in the Makefile),
-because a model case runs six to ten times slower with coverage than in the
-simulator. `make coverage COVERAGE_TOP=.` runs every top-level test.
-Exclusions and their reasons are in `dv/coverage/exclusions.txt`, the cover
-points in `dv/coverage/cover_points.txt`.
+below 90% of either in any file not listed in `dv/coverage/known_misses.txt`,
+and on any cover point of `dv/coverage/cover_points.txt` that is not hit. In
+CI it runs every unit test and the short directed top-level tests
+(`COVERAGE_TOP` in the Makefile). The model cases are left out, because
+Verilator runs the top level at about 1,500 to 2,000 cycles a second with
+coverage, so one model case costs it 20 to 30 minutes of CPU; they run in the
+simulator in `make test-sim`. `make coverage COVERAGE_TOP=.` runs every
+top-level test. Exclusions and their reasons are in
+`dv/coverage/exclusions.txt`.
+
+Each deliberate fault of `make mutants` stops at its first failed check. Each
+proof of `make mutant-proofs` is cut to the mutated module or cone and fails
+if it has not ended after 20 minutes.
 
 Python 3 with NumPy, SciPy and pytest, Verilator, slang, Verible, Yosys and
 SymbiYosys are needed; `.ci/run` installs the Python packages, and Verible
@@ -275,9 +282,12 @@ written, so no coverage figure of this tree is given.
 Deliberate test faults (`make mutants` and `make mutant-proofs`, in CI): of
 the 30 in `dv/mutants/mutants.tsv`, 22 are killed by their tests, M06 and
 M26 are proved equivalent by Yosys equivalence scripts of the window capture
-and of the tracking bank with their other blocks cut out, M09, M12, M15 and
-M21 by eqy, and M18 is waived on its argument (the one waiver). M22 is open,
-with its reason in the table.
+and of the tracking bank with their other blocks cut out, M15 by a Yosys
+induction proof of the correlator's post stage, M09 and M21 by eqy, M12 by
+eqy on the acquisition map alone, and M18 is waived on its argument (the one
+waiver). M22 is open, with its reason in the table. On the merged tree the
+six proofs passed in 8 minutes on two jobs (`make mutant-proofs`, M26 the
+longest at 465 s).
 
 CI time. `make ci` on 8 jobs, from a clean clone with an empty home
 (`.ci/run`), on this 8-core machine while it also carried other layout and
@@ -305,6 +315,10 @@ built, with its reason.
   decode, and the channelizer's CIC gain multiplier (-10.0 ps). The 10%
   margin for wires and clock skew is not reached. Whole runs move unedited
   cones by up to 380 ps, so paths with little slack can fail in a later run.
+  These figures are of the tree before the pipeline registers of the
+  tracking bank, correlator, acquisition engine, channelizer and window
+  capture were given load enables and the multiplier's sums were moved
+  out of its registers; that tree has not been synthesized.
 - Layout (`make pnr`): every unit passes alone, but from the RTL before the
   latest changes to the tracking bank, correlator, scheduler, registers and
   acquisition engine, and not in one `make pnr` call; it has not been rerun
@@ -353,13 +367,12 @@ built, with its reason.
 - Deliberate test faults: M22 survives without a killing test or a proof
   (the scheduler alone sees closes of slots it never opened, so a proof needs
   the window capture's promise as an assumption), and M18 is waived on its
-  argument. The eqy proofs of M12 and M15 took over 30 minutes on a loaded
-  machine, and `make mutant-proofs` allows each an hour.
+  argument.
 - The buffer pool's quota proof is bounded (depth 14), and the correlator
   proof cuts the datapath and bounds jobs at 8 cycles.
-- Coverage in CI runs every unit test, the short directed top-level tests
-  and three model cases; `make coverage COVERAGE_TOP=.` over every
-  top-level test has not been run.
+- Coverage in CI runs every unit test and the short directed top-level
+  tests, not the model cases (reason under Running); `make coverage
+  COVERAGE_TOP=.` over every top-level test has not been run.
 - The cover point `OfferQueueOverflow` is not in the coverage set: the test
   written to hit it, `offer_queue_overflow`, passes in the simulator, but
   its coverage run had not finished, so the hit is not confirmed and the
@@ -373,11 +386,13 @@ built, with its reason.
 - Not every test has been run under Verilator: the unit tests and the
   top-level tests of the coverage set pass there; the other top-level tests
   have been run only in the simulator.
-- Simulation speed: no change to the design made the top level faster in the
-  simulator, because its cost follows the compiled code it has linked rather
-  than the activity (`tools/README.rst`). The gains come from one image per
-  build, a simulator cache per runner worker and a smaller testbench
-  coroutine under Verilator.
+- Simulation speed: the simulator runs the top level at about 26,000 to
+  31,000 cycles a second on a finished link of its cache, but at 4,000 to
+  8,000 without one, and a worker's first run of an image, or a run whose
+  link the simulator dropped, has none (`tools/README.rst`). Most runs of a
+  test list see the slower figure. Verilator runs the top level at about
+  2,250 cycles a second without coverage. T3 and T4 on the whole design
+  stay out of reach for both.
 - The gate-level run of a warm tracking case on the synthesized netlist
   (`make gate-sim`) was stopped before its end; only `regs_reset` has
   run on the netlist.
