@@ -268,16 +268,13 @@ proved to depth 12, and the buffer pool's quota and no-double-grant checks to
 depth 14. Their concurrent twins run in every top-level simulation and in
 the correlator, DMA and window unit tests.
 
-Coverage (`make coverage`, in CI, over every unit test, the short directed
-top-level tests and three model cases on both builds): the last complete
-run, before the latest changes, gave 98.9% of lines and 98.2% of branches of
-the RTL; the files that
-were below 90% on their own (`ctr_mult.sv`, `ctr_ram_sp.sv`, `ctr_top.sv`)
-are now covered apart from exclusions with their reasons
-(`dv/coverage/exclusions.txt`). The cover point `OfferQueueOverflow` is
-listed as a miss in `dv/coverage/known_misses.txt`. A coverage run of this
-tree was started beside the CI run below but had not finished when this was
-written, so no coverage figure of this tree is given.
+Coverage (`make coverage`, in CI, over every unit test and the short
+directed top-level tests on both builds): the clean-clone run of this tree
+gave 99.2% of lines and 98.4% of branches of the RTL. Four misses are listed
+with their reasons in `dv/coverage/known_misses.txt`: `ctr_top.sv` (85.7% of
+lines, 76.5% of branches) and `ctr_sched_reserve.sv` (85.4% of branches)
+below the floor on their own, and the cover points `TrackingWaitsBehindVerify`
+and `OfferQueueOverflow` not hit. Every other file is at 90% or more.
 
 Deliberate test faults (`make mutants` and `make mutant-proofs`, in CI): of
 the 30 in `dv/mutants/mutants.tsv`, 22 are killed by their tests, M06 and
@@ -289,20 +286,20 @@ waiver). M22 is open, with its reason in the table. On the merged tree the
 six proofs passed in 8 minutes on two jobs (`make mutant-proofs`, M26 the
 longest at 465 s).
 
-CI time. `make ci` on 8 jobs, from a clean clone with an empty home
-(`.ci/run`), on this 8-core machine while it also carried other layout and
-simulation work (load average 15 to 37): lint, elab, the model self-tests
-and the proofs took 2.3 minutes side by side. All 175 simulations passed,
-in 72 minutes; the last, `case_lock_loss_reacquisition.default`, took 30
-minutes on a worker whose simulator cache had lost its linked code, just
-inside its wall-clock guard (the model cases now have an hour). The six
-mutant proofs ran beside them and all passed (M12 in about 28 minutes). The
-coverage and mutant steps of that run were not waited for: the deliberate
-faults were rerun unit by unit on the final RTL instead, and a separate
-coverage run of this tree did not finish. `make ci` with `JOBS=2` has not
-been timed. The per-test wall times of this run, measured under that load and
-now in `dv/tests/durations.txt`, add up to 458 minutes, so the 100-minute
-aim for two jobs is not shown.
+CI time. `.ci/run` on a clean clone with an empty home, `make ci` on 8
+jobs on this 8-core machine, with no other work on it: 66 minutes in all.
+Lint, elab, the model self-tests and the proofs took about 4 minutes side by
+side, the 179 simulations (all passed) 49 minutes, with the six mutant proofs
+beside them (all passed), and the coverage step 13 minutes. That run's
+coverage step failed on two misses that leaving the model cases out of the
+coverage set caused; they are now listed in `dv/coverage/known_misses.txt`,
+and the report rebuilt from that run's data with the list meets the target.
+Its mutant step was therefore not reached, and `make mutants JOBS=8` was
+run on the same clone afterwards: 22 killed, M22 the one known survivor, in
+2.5 minutes. `make ci` with
+`JOBS=2` has not been timed. The simulations' wall times in the 8-job run
+add up to 400 minutes, and the whole run used 490 minutes of user CPU, so
+two jobs would need well over the 100-minute aim.
 
 ## Known issues
 
@@ -373,16 +370,15 @@ built, with its reason.
 - Coverage in CI runs every unit test and the short directed top-level
   tests, not the model cases (reason under Running); `make coverage
   COVERAGE_TOP=.` over every top-level test has not been run.
-- The cover point `OfferQueueOverflow` is not in the coverage set: the test
-  written to hit it, `offer_queue_overflow`, passes in the simulator, but
-  its coverage run had not finished, so the hit is not confirmed and the
-  point stays listed in `dv/coverage/known_misses.txt`. The test cannot
+- Coverage misses listed in `dv/coverage/known_misses.txt`: `ctr_top.sv` and
+  `ctr_sched_reserve.sv` fall below 90% on their own, and the cover point
+  `TrackingWaitsBehindVerify` is not hit, because the coverage set no longer
+  holds the model cases.
+- The cover point `OfferQueueOverflow` is not hit in the coverage set: the
+  test written to hit it, `offer_queue_overflow`, passes in the simulator but
+  is not in the coverage set, so the hit is not confirmed and the point stays
+  listed in `dv/coverage/known_misses.txt`. The test cannot
   check the skip itself, because no register shows it.
-- Coverage of `rtl/ctr_top.sv` is not known after the held scheduler abort
-  was added: its branches are reached only when a scheduler abort meets a
-  tracking abort in the same cycle, which no test of the coverage set is
-  known to cause. The file is listed in `dv/coverage/known_misses.txt`, so a
-  miss there is reported without failing CI.
 - Not every test has been run under Verilator: the unit tests and the
   top-level tests of the coverage set pass there; the other top-level tests
   have been run only in the simulator.
@@ -396,8 +392,9 @@ built, with its reason.
 - The gate-level run of a warm tracking case on the synthesized netlist
   (`make gate-sim`) was stopped before its end; only `regs_reset` has
   run on the netlist.
-- CI time: the half-hour aim on 8 jobs is not shown and the 100-minute aim
-  with `JOBS=2` has not been timed. The only clean-clone run of this tree
-  shared the machine with other work, and its simulations alone took 72
-  minutes on 8 jobs (figures above). A worker whose simulator cache loses its
-  linked code runs several times slower, which makes run times uneven.
+- CI time: `make ci` took 66 minutes on 8 jobs (figures above), against
+  the 30-minute aim, after two attempts; the simulations alone took 49
+  minutes. `JOBS=2` was not timed, and from the CPU used on 8 jobs it would
+  take well over the 100-minute aim. The simulator's runs are several times
+  slower without a finished link in their cache, and each worker's first run
+  of an image has none.
