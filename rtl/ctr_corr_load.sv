@@ -46,10 +46,12 @@ module ctr_corr_load
   wmem_addr_t               addr_q;
   logic       [        7:0] phase_q;
   logic       [        7:0] odd_phase_q;
+  logic                     word_returned;
 
   // Issue the reads in address order
   assign rd_valid_o = active_q && issued_q != words_q;
-  assign rd_addr_o  = addr_q;
+  assign rd_addr_o = addr_q;
+  assign word_returned = rd_data_valid_i && active_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -81,7 +83,7 @@ module ctr_corr_load
           issued_q <= issued_q + 1'b1;
           addr_q   <= addr_q + 1'b1;
         end
-        if (rd_data_valid_i && active_q) begin
+        if (word_returned) begin
           returned_q <= returned_q + 1'b1;
           phase_q <= phase_q + {phase_step_q, 1'b0};
           odd_phase_q <= odd_phase_q + {phase_step_q, 1'b0};
@@ -115,13 +117,13 @@ module ctr_corr_load
     if (!rst_ni) begin
       look_valid_q <= 1'b0;
     end else begin
-      look_valid_q <= rd_data_valid_i && active_q;
+      look_valid_q <= word_returned;
     end
   end
 
   // Hold every stage while no word passes
   always_ff @(posedge clk_i) begin
-    if (rd_data_valid_i && active_q) begin
+    if (word_returned) begin
       look_word_q <= returned_q;
       look_sample_q[0] <= rd_data_i[31:0];
       look_sample_q[1] <= rd_data_i[63:32];
