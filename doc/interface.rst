@@ -327,6 +327,12 @@ Offsets are from the page base ``0x1000 * (c + 1)``.
      - ``ERROR_COUNT``
      - RO
      - SLVERR and DECERR responses on this client's ring since reset
+   * - ``0x028``
+     - ``OFFER_SKIPS``
+     - RO
+     - [15:0] acquisition window offers of this client's channels that the
+       scheduler skipped since reset, modulo 2\ :sup:`16`. The scheduler
+       chapter gives the cases that count.
    * - ``0x040``
      - ``ACQ_STATUS``
      - RO

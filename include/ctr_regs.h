@@ -61,6 +61,7 @@
 #define CTR_IRQ_TIMEOUT              0x01Cu
 #define CTR_DROP_COUNT               0x020u
 #define CTR_ERROR_COUNT              0x024u
+#define CTR_OFFER_SKIPS              0x028u
 #define CTR_ACQ_STATUS               0x040u
 #define CTR_ACQ_HANDOFF_SEQ          0x044u
 #define CTR_PEAK_POS(k)              (0x060u + 8u * (uint32_t)(k))

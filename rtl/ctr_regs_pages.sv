@@ -45,6 +45,7 @@ module ctr_regs_pages
     input  acq_report_t                                      acq_report_i,
     input  logic                                             acq_report_search_i,
     input  set_id_t                                          acq_report_set_i,
+    input  logic         [  NUM_CLIENTS-1:0][          15:0] offer_skips_i,
     output logic         [  NUM_CLIENTS-1:0]                 irq_o
 );
 
@@ -61,6 +62,7 @@ module ctr_regs_pages
   localparam logic [11:0] CLIENT_IRQ_TIMEOUT = 12'h01C;
   localparam logic [11:0] CLIENT_DROP_COUNT = 12'h020;
   localparam logic [11:0] CLIENT_ERROR_COUNT = 12'h024;
+  localparam logic [11:0] CLIENT_OFFER_SKIPS = 12'h028;
   localparam logic [11:0] CLIENT_ACQ_STATUS = 12'h040;
   localparam logic [11:0] CLIENT_ACQ_HANDOFF_SEQ = 12'h044;
   localparam logic [11:0] CLIENT_PEAKS_FIRST = 12'h060;
@@ -263,6 +265,11 @@ module ctr_regs_pages
         hit_o = 1'b1;
         read_only_o = 1'b1;
         read_value_o = ring_status_i[client_i].errors;
+      end
+      CLIENT_OFFER_SKIPS: begin
+        hit_o = 1'b1;
+        read_only_o = 1'b1;
+        read_value_o[15:0] = offer_skips_i[client_i];
       end
       CLIENT_ACQ_STATUS: begin
         hit_o = 1'b1;

@@ -8,64 +8,65 @@ module ctr_scheduler
 #(
     parameter bit COMBINE_EN = 1'b1
 ) (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
-    input  sample_time_t                         now_i,
-    input  chan_cfg_t    [NUM_CHANNELS-1:0]      chan_cfg_i,
-    input  client_t      [NUM_CHANNELS-1:0]      chan_owner_i,
-    input  generation_t  [NUM_CHANNELS-1:0]      chan_generation_i,
-    input  lock_state_e  [NUM_CHANNELS-1:0]      chan_lock_i,
-    input  logic         [ NUM_CLIENTS-1:0][3:0] client_weight_i,
-    input  logic         [ NUM_CLIENTS-1:0][3:0] slot_quota_i,
-    input  logic                                 set_cmd_valid_i,
-    input  set_cmd_t                             set_cmd_i,
-    output set_status_t  [    NUM_SETS-1:0]      set_status_o,
-    output logic         [ NUM_CLIENTS-1:0]      search_full_o,
-    output logic         [ NUM_CLIENTS-1:0][2:0] quota_hold_o,
-    input  logic                                 acq_window_valid_i,
-    input  acq_window_t                          acq_window_i,
-    output logic                                 reserve_valid_o,
-    output client_t                              reserve_client_o,
-    output logic         [             2:0]      reserve_count_o,
-    input  logic                                 reserve_done_i,
-    input  logic                                 reserve_granted_i,
-    input  buffer_t      [  MAX_BURSTS-1:0]      reserve_buffers_i,
-    output logic                                 free_valid_o,
-    output buffer_t                              free_buffer_o,
-    output logic                                 open_valid_o,
-    input  logic                                 open_ready_i,
-    output window_desc_t                         open_o,
-    output logic                                 update_valid_o,
-    output nco_update_t                          update_o,
-    output logic                                 abort_valid_o,
-    output slot_t                                abort_slot_o,
-    input  logic         [   NUM_SLOTS-1:0]      slot_settled_i,
-    input  logic                                 snap_close_valid_i,
-    output logic                                 snap_close_ready_o,
-    input  close_event_t                         snap_close_i,
-    output logic                                 job_valid_o,
-    input  logic                                 job_ready_i,
-    output acq_job_t                             job_o,
-    input  logic                                 eng_result_valid_i,
-    output logic                                 eng_result_ready_o,
-    input  acq_result_t                          eng_result_i,
-    input  logic                                 trk_job_valid_i,
-    input  logic                                 trk_job_ready_i,
-    output logic                                 ver_job_valid_o,
-    input  logic                                 ver_job_ready_i,
-    output corr_job_t                            ver_job_o,
-    input  logic                                 ver_result_valid_i,
-    output logic                                 ver_result_ready_o,
-    input  corr_result_t                         ver_result_i,
-    output logic                                 handoff_valid_o,
-    input  logic                                 handoff_ready_i,
-    output handoff_t                             handoff_o,
-    input  logic                                 handoff_ack_valid_i,
-    input  handoff_ack_t                         handoff_ack_i,
-    output logic                                 acq_report_valid_o,
-    output acq_report_t                          acq_report_o,
-    output logic                                 acq_report_search_o,
-    output set_id_t                              acq_report_set_o
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  sample_time_t                          now_i,
+    input  chan_cfg_t    [NUM_CHANNELS-1:0]       chan_cfg_i,
+    input  client_t      [NUM_CHANNELS-1:0]       chan_owner_i,
+    input  generation_t  [NUM_CHANNELS-1:0]       chan_generation_i,
+    input  lock_state_e  [NUM_CHANNELS-1:0]       chan_lock_i,
+    input  logic         [ NUM_CLIENTS-1:0][ 3:0] client_weight_i,
+    input  logic         [ NUM_CLIENTS-1:0][ 3:0] slot_quota_i,
+    input  logic                                  set_cmd_valid_i,
+    input  set_cmd_t                              set_cmd_i,
+    output set_status_t  [    NUM_SETS-1:0]       set_status_o,
+    output logic         [ NUM_CLIENTS-1:0]       search_full_o,
+    output logic         [ NUM_CLIENTS-1:0][ 2:0] quota_hold_o,
+    input  logic                                  acq_window_valid_i,
+    input  acq_window_t                           acq_window_i,
+    output logic                                  reserve_valid_o,
+    output client_t                               reserve_client_o,
+    output logic         [             2:0]       reserve_count_o,
+    input  logic                                  reserve_done_i,
+    input  logic                                  reserve_granted_i,
+    input  buffer_t      [  MAX_BURSTS-1:0]       reserve_buffers_i,
+    output logic                                  free_valid_o,
+    output buffer_t                               free_buffer_o,
+    output logic                                  open_valid_o,
+    input  logic                                  open_ready_i,
+    output window_desc_t                          open_o,
+    output logic                                  update_valid_o,
+    output nco_update_t                           update_o,
+    output logic                                  abort_valid_o,
+    output slot_t                                 abort_slot_o,
+    input  logic         [   NUM_SLOTS-1:0]       slot_settled_i,
+    input  logic                                  snap_close_valid_i,
+    output logic                                  snap_close_ready_o,
+    input  close_event_t                          snap_close_i,
+    output logic                                  job_valid_o,
+    input  logic                                  job_ready_i,
+    output acq_job_t                              job_o,
+    input  logic                                  eng_result_valid_i,
+    output logic                                  eng_result_ready_o,
+    input  acq_result_t                           eng_result_i,
+    input  logic                                  trk_job_valid_i,
+    input  logic                                  trk_job_ready_i,
+    output logic                                  ver_job_valid_o,
+    input  logic                                  ver_job_ready_i,
+    output corr_job_t                             ver_job_o,
+    input  logic                                  ver_result_valid_i,
+    output logic                                  ver_result_ready_o,
+    input  corr_result_t                          ver_result_i,
+    output logic                                  handoff_valid_o,
+    input  logic                                  handoff_ready_i,
+    output handoff_t                              handoff_o,
+    input  logic                                  handoff_ack_valid_i,
+    input  handoff_ack_t                          handoff_ack_i,
+    output logic                                  acq_report_valid_o,
+    output acq_report_t                           acq_report_o,
+    output logic                                  acq_report_search_o,
+    output set_id_t                               acq_report_set_o,
+    output logic         [ NUM_CLIENTS-1:0][15:0] offer_skips_o
 );
 
   localparam int unsigned FIRST_DEPTH = NUM_STORES * MAX_BURSTS;
@@ -78,12 +79,11 @@ module ctr_scheduler
   localparam int unsigned FREE_SETS = 3;
 
   // Leave the lock state unread, because every window and job carries its own
-  // generation, and a slot's settling shows in its close. The skip counters
-  // and the longest tracking wait are kept for the testbench.
+  // generation, and a slot's settling shows in its close. The deficits and the
+  // longest tracking wait are kept for the testbench.
   // verilator lint_off UNUSEDSIGNAL
   lock_state_e [NUM_CHANNELS-1:0] unused_lock;
   logic [NUM_SLOTS-1:0] unused_settled;
-  logic [NUM_CLIENTS-1:0][15:0] skips;
   deficit_t [NUM_CLIENTS-1:0] deficits;
   logic [15:0] longest_wait;
   // verilator lint_on UNUSEDSIGNAL
@@ -193,7 +193,7 @@ module ctr_scheduler
       .free_valid_o      (free_request[FREE_CAPTURE]),
       .free_o            (free_requests[FREE_CAPTURE]),
       .free_grant_i      (free_grant[FREE_CAPTURE]),
-      .skips_o           (skips)
+      .skips_o           (offer_skips_o)
   );
 
   // First sample time and grid offset of every burst of every store

@@ -59,6 +59,7 @@ package ctr_tb_pkg;
   localparam apb_addr_t CLIENT_IRQ_TIMEOUT = 16'h01C;
   localparam apb_addr_t DROP_COUNT = 16'h020;
   localparam apb_addr_t ERROR_COUNT = 16'h024;
+  localparam apb_addr_t OFFER_SKIPS = 16'h028;
   localparam apb_addr_t ACQ_STATUS = 16'h040;
   localparam apb_addr_t ACQ_HANDOFF_SEQ = 16'h044;
   localparam apb_addr_t PEAK_POS = 16'h060;

@@ -244,7 +244,7 @@ task automatic test_regs_access();
       16'hFFC
   };
   unmapped_client = '{
-      16'h028,
+      16'h02C,
       16'h03C,
       16'h048,
       16'h05C,
