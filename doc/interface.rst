@@ -112,7 +112,8 @@ valid. Reads and writes are 32 bits wide. A write with
 ``pslverr_o`` high, writes nothing and reads zero. An access is refused when
 it hits an unmapped address, a management register without ``pprot_i[0]``, a
 channel window of a channel that the page's client does not own, a read-only
-register by a write, or a write whose value the register's rules forbid.
+register by a write, or a write that breaks its register's write rule. The
+write rules of each page are in one table with the page.
 
 The access is decided on the register state of the first access cycle, and
 read data is taken in that cycle. The side effects of a read (the held high
@@ -169,8 +170,7 @@ Management page
    * - ``0x008``
      - ``CARRIER_FREQ``
      - RW
-     - Carrier frequency in Hz, 1,500,000,000 to 1,700,000,000. Reset
-       1,600,000,000. Other values are refused.
+     - Carrier frequency in Hz. Reset 1,600,000,000.
    * - ``0x00C``
      - ``INPUT_STATUS``
      - RW1C
@@ -205,15 +205,15 @@ Management page
    * - ``0x040 + 4c``
      - ``WEIGHT[c]``
      - RW
-     - Acquisition weight of client *c*, 1 to 8. Reset 1.
+     - Acquisition weight of client *c*. Reset 1.
    * - ``0x050 + 4c``
      - ``BUF_QUOTA[c]``
      - RW
-     - Snapshot buffer quota of client *c*, 0 to 64. Reset 16.
+     - Snapshot buffer quota of client *c*. Reset 16.
    * - ``0x060 + 4c``
      - ``SLOT_QUOTA[c]``
      - RW
-     - Acquisition slot quota of client *c*, 0 to 8. Reset 2.
+     - Acquisition slot quota of client *c*. Reset 2.
    * - ``0x070 + 4c``
      - ``BUF_IN_USE[c]``
      - RO
@@ -229,7 +229,7 @@ Management page
    * - ``0x108 + 16c``
      - ``RING_SIZE[c]``
      - RW
-     - [4:0] log2 of the ring size in records, 4 to 16. Reset 4.
+     - [4:0] log2 of the ring size in records. Reset 4.
    * - ``0x10C + 16c``
      - ``RING_STATE[c]``
      - RO
@@ -254,14 +254,44 @@ not latched until it has been low. ``IRQ_STATUS[0]`` is set in the cycle
 after the latch changes, and ``IRQ_STATUS[1]`` and ``INPUT_STATUS[0]`` are
 set in every cycle in which the ingest FIFO holds off the stream.
 
-The sum of ``BUF_QUOTA`` may not exceed 64 and the sum of ``SLOT_QUOTA`` may
-not exceed 8. With the ramp combine built, a non-zero ``BUF_QUOTA`` is at
-least 4. A ``BUF_QUOTA`` below the client's buffers in use plus the buffers
-of a reservation in progress for the client is refused, so the buffers in use
-never exceed the quota. A lowered ``SLOT_QUOTA`` is accepted and applies to
-the next collection. A write of
-``OWNER[n]`` is refused while channel *n* is enabled or busy. Ring base and
-size writes are refused unless the ring is idle.
+The write rules of the management page are in the table below. Where a
+range is given, it applies to the whole 32-bit value, so a value with a bit
+set above the field is refused. A lowered ``SLOT_QUOTA`` is accepted and
+applies to the next collection.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Register
+     - A write is accepted when
+   * - ``CARRIER_FREQ``
+     - The value is 1,500,000,000 to 1,700,000,000
+   * - ``INPUT_STATUS``, ``IRQ_STATUS``, ``IRQ_ENABLE``
+     - Always. Bits above the register's own are ignored.
+   * - ``WEIGHT[c]``
+     - The value is 1 to 8
+   * - ``BUF_QUOTA[c]``
+     - The value is 0 to 64, and with the ramp combine built either 0 or at
+       least 4. The four quotas with the new value sum to at most 64. The
+       value is at least the client's buffers in use plus the buffers of a
+       reservation in progress for the client, so the buffers in use never
+       exceed the quota.
+   * - ``SLOT_QUOTA[c]``
+     - The value is 0 to 8, and the four quotas with the new value sum to at
+       most 8
+   * - ``RING_BASE_LO[c]``, ``RING_BASE_HI[c]``
+     - The ring is idle. Bits [4:0] of ``RING_BASE_LO`` and [31:8] of
+       ``RING_BASE_HI`` are ignored.
+   * - ``RING_SIZE[c]``
+     - The ring is idle and the value is 4 to 16. A size below the client's
+       ``IRQ_THRESHOLD`` lowers that threshold to the new ring size (see the
+       client page).
+   * - ``OWNER[n]``
+     - Channel *n* is neither enabled nor busy. Bits [31:2] are ignored.
+
+The record address of a ring, base + 32 × (``HEAD`` mod size), is taken
+modulo 2\ :sup:`40`.
 
 Client page
 ~~~~~~~~~~~
@@ -284,17 +314,12 @@ Offsets are from the page base ``0x1000 * (c + 1)``.
    * - ``0x004``
      - ``RING_TAIL``
      - RW
-     - Records consumed by software. Reset 0. A write is refused unless the
-       new value lies between the present ``TAIL`` and ``HEAD``, counted
-       modulo 2\ :sup:`32` (``new - TAIL`` at most ``HEAD - TAIL``), so the
-       occupancy ``HEAD - TAIL`` never becomes negative or larger than the
-       ring.
+     - Records consumed by software. Reset 0.
    * - ``0x008``
      - ``RING_CTRL``
      - RW
      - [0] enable. Reset 0. Enabling clears ``HEAD`` and ``TAIL`` and
-       restarts a ring stopped by a bus error. A write that enables a
-       disabled ring is refused until the ring reports idle.
+       restarts a ring stopped by a bus error.
    * - ``0x00C``
      - ``RING_STATUS``
      - RO
@@ -313,7 +338,7 @@ Offsets are from the page base ``0x1000 * (c + 1)``.
    * - ``0x018``
      - ``IRQ_THRESHOLD``
      - RW
-     - Occupancy at which bit 0 is set, 1 to the ring size. Reset 1.
+     - Occupancy at which bit 0 is set. Reset 1.
    * - ``0x01C``
      - ``IRQ_TIMEOUT``
      - RW
@@ -322,17 +347,19 @@ Offsets are from the page base ``0x1000 * (c + 1)``.
    * - ``0x020``
      - ``DROP_COUNT``
      - RO
-     - Records of this client dropped since reset
+     - Records of this client dropped since reset. Reset 0.
    * - ``0x024``
      - ``ERROR_COUNT``
      - RO
-     - SLVERR and DECERR responses on this client's ring since reset
+     - SLVERR and DECERR responses on this client's ring since reset.
+       Reset 0.
    * - ``0x028``
      - ``OFFER_SKIPS``
      - RO
-     - [15:0] acquisition window offers of this client's channels that the
-       scheduler skipped since reset, modulo 2\ :sup:`16`. The scheduler
-       chapter gives the cases that count.
+     - [15:0] acquisition window offers that the scheduler skipped since
+       reset, modulo 2\ :sup:`16`, counted for the client named in the
+       offered window. [31:16] read zero. Reset 0. The scheduler chapter
+       gives the cases that count.
    * - ``0x040``
      - ``ACQ_STATUS``
      - RO
@@ -381,9 +408,41 @@ A read of ``ACQ_STATUS`` clears its valid bit. Every acquisition register
 reads zero after reset, and a new result replaces the whole set, including
 ``SET_RESULT``.
 
+The write rules of the client page are in the table below. Ranges apply to
+the whole 32-bit value.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Register
+     - A write is accepted when
+   * - ``RING_TAIL``
+     - The new value lies between the present ``TAIL`` and ``HEAD``, counted
+       modulo 2\ :sup:`32` (``new - TAIL`` at most ``HEAD - TAIL``), so the
+       occupancy ``HEAD - TAIL`` never becomes negative or larger than the
+       ring
+   * - ``RING_CTRL``
+     - Bit 0 is 0, or the ring is enabled, or the ring reports idle. So a
+       write that enables a disabled ring is refused until the ring is idle.
+       Bits [31:1] are ignored.
+   * - ``IRQ_STATUS``, ``IRQ_ENABLE``
+     - Always. Bits [31:6] are ignored.
+   * - ``IRQ_THRESHOLD``
+     - The value is 1 to the ring size in records (2\ :sup:`RING_SIZE`).
+       When a ``RING_SIZE`` write makes the ring smaller than the threshold,
+       the threshold is clamped to the new ring size at the end of the cycle
+       after the one in which that write takes effect, so the next access
+       reads the clamped value. The ring is disabled then, so bit 0 of
+       ``IRQ_STATUS`` is not affected.
+   * - ``IRQ_TIMEOUT``, ``SET_RATE``
+     - Always
+   * - ``SET_CMD``
+     - The operation is allowed, as the table below gives
+
 Each client has four retained snapshot sets, and its page names only its
 own. A ``SET_CMD`` write is carried out in the cycle it is accepted. It is
-refused with ``PSLVERR``, and changes nothing, in these cases.
+refused in these cases.
 
 .. list-table::
    :header-rows: 1
@@ -448,16 +507,13 @@ Offsets are from the channel window ``0x400 + 64 * n`` of the owner's page.
    * - ``0x10``
      - ``FORMAT``
      - RW
-     - [6:0] preamble length in symbols, 32 to 64; [16:8] decimation *R*,
-       64 to 256; [30:24] offsets per window, 10 to 64. Fewer than 10
-       offsets leave the correlator no off-peak offset for its noise
-       estimate, so they are refused. Reset ``0x40004020``
-       (32 symbols, *R* = 64, 64 offsets).
+     - [6:0] preamble length in symbols, [16:8] decimation *R*, [30:24]
+       offsets per window. Reset ``0x40004020`` (32 symbols, *R* = 64, 64
+       offsets).
    * - ``0x14``
      - ``PERIOD``
      - RW
-     - Burst period in input samples, 32,768 to 2\ :sup:`32` - 1. Reset
-       281,250 (10 ms).
+     - Burst period in input samples. Reset 281,250 (10 ms).
    * - ``0x18``
      - ``START_LO``
      - RW
@@ -483,10 +539,10 @@ Offsets are from the channel window ``0x400 + 64 * n`` of the owner's page.
    * - ``0x28``
      - ``ACQ``
      - RW
-     - [2:0] bursts per job, 1 to 4 (1 without the ramp combine); [12:8]
-       hypotheses, 1 to 17; [18:16] peaks verified, 0 to 4; [22:20] CFAR
-       guard cells; [26:24] CFAR reference cells, log2. Reset ``0x03210101``
-       (1 burst, 1 hypothesis, 1 peak, guard 2, 8 reference cells).
+     - [2:0] bursts per job, [12:8] hypotheses, [18:16] peaks verified,
+       [22:20] CFAR guard cells, [26:24] CFAR reference cells on each side,
+       log2. Reset ``0x03210101`` (1 burst, 1 hypothesis, 1 peak, guard 2,
+       8 reference cells).
    * - ``0x2C``
      - ``CFAR_THRESHOLD``
      - RW
@@ -494,9 +550,8 @@ Offsets are from the channel window ``0x400 + 64 * n`` of the owner's page.
    * - ``0x30``
      - ``LOCK``
      - RW
-     - [15:0] lock threshold C/N0 in dB-Hz, 8.8; [19:16] consecutive misses
-       before loss of lock, 1 to 15. Reset ``0x41E00`` (30 dB-Hz, 4
-       misses).
+     - [15:0] lock threshold C/N0 in dB-Hz, 8.8, [19:16] consecutive misses
+       before loss of lock. Reset ``0x41E00`` (30 dB-Hz, 4 misses).
    * - ``0x34``
      - ``GAIN_TIME``
      - RW
@@ -508,9 +563,9 @@ Offsets are from the channel window ``0x400 + 64 * n`` of the owner's page.
    * - ``0x3C``
      - ``GAIN_RATE``
      - RW
-     - [15:0] rate gain *g*\ :sub:`r` of the predictor; [18:16] rate gain
-       shift *k*, 0 to 7; [23:19] jerk gain shift *k*\ :sub:`j`, 0 to 31;
-       [31:24] jerk gain *g*\ :sub:`j`. With the measured frequency error
+     - [15:0] rate gain *g*\ :sub:`r` of the predictor, [18:16] rate gain
+       shift *k*, [23:19] jerk gain shift *k*\ :sub:`j`, [31:24] jerk gain
+       *g*\ :sub:`j`. With the measured frequency error
        *e*\ :sub:`f`, the rate correction is
        (*e*\ :sub:`f` *g*\ :sub:`r` 2\ :sup:`k`) >> 2 and the jerk
        correction (*e*\ :sub:`f` *g*\ :sub:`j` 2\ :sup:`10`) >>
@@ -523,8 +578,39 @@ active copy. A write goes to the shadow. The shadow becomes active at once
 while the channel is not busy, and otherwise at the channel's next update
 epoch, after the record of the window that was open when it was written. So a
 window always completes with the settings it opened with. A read returns the
-shadow. A value out of its range is refused. Bits that no field uses are
-ignored on writes and read as zero.
+shadow. Bits that no field uses are ignored on writes and read as zero.
+
+The write rules of the channel registers are in the table below. A refused
+write changes neither the shadow nor ``STATUS[9]``. Ranges apply to each
+field, and a register with several fields is refused when any of them is out
+of range. ``PERIOD`` has one field of 32 bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Register
+     - A write is accepted when
+   * - ``CTRL``, ``PREAMBLE_LO``, ``PREAMBLE_HI``, ``START_LO``,
+       ``START_HI``, ``CENTRE_FREQ``, ``CENTRE_RATE``, ``CFAR_THRESHOLD``,
+       ``GAIN_TIME``, ``GAIN_FREQ``, ``GAIN_RATE``
+     - Always. Every value of every field is taken as written.
+   * - ``FORMAT``
+     - The preamble length is 32 to 64 symbols, *R* is 64 to 256 and the
+       offsets are 10 to 64. Fewer than 10 offsets would leave the
+       correlator no off-peak offset for its noise estimate.
+   * - ``PERIOD``
+     - The value is 32,768 (``PERIOD_MIN``) to 28,125,000 (``PERIOD_MAX``,
+       1 s). A longer period puts the bursts of an acquisition job more than
+       1 s apart, which restarts every collection, and the predictor's gains
+       have no valid placement there.
+   * - ``ACQ``
+     - Bursts are 1 to 4 with the ramp combine built and 1 without it,
+       hypotheses are 1 to 17, peaks verified 0 to 4, and the reference
+       cells' log2 is 0 to 6. The CFAR window holds at most 64 reference
+       cells on each side. The guard cells (0 to 7) take every value.
+   * - ``LOCK``
+     - The misses are 1 to 15. The lock threshold takes every value.
 
 ``STATUS[9]`` (``cfg_pending``) is high from the cycle after a write that
 found the channel busy until the shadow becomes active. The shadow becomes
@@ -700,17 +786,13 @@ Conflicts on one resource
    * - ``SAMPLE_COUNT_LO`` read and the counter's carry in one cycle
      - The read returns the count before the carry, and the held high word
        matches it
-   * - A quota write below the buffers in use
-     - Refused with ``PSLVERR``, also while a reservation in progress would
-       take the buffers in use above it
+   * - A write whose rule depends on state that the block changes without
+       a register write (``BUF_QUOTA``, ``OWNER``, ring base and size,
+       ``RING_CTRL``, ``RING_TAIL``, ``SET_CMD``)
+     - Accepted or refused by the page's write rules, on the state of the
+       cycle that the APB section gives
    * - A ``SET_CMD`` release and the end of the armed set's job in one cycle
      - The release wins, and the job's buffers are freed
-   * - A ``SET_CMD`` on a set or channel of another client
-     - Refused with ``PSLVERR``
-   * - An owner write while the channel is enabled or busy
-     - Refused with ``PSLVERR``
-   * - Ring base or size written while the ring is not idle
-     - Refused with ``PSLVERR``
    * - A full ring
      - Only its own client's records are dropped and counted
    * - A channel register write in the cycle of that channel's
