@@ -18,6 +18,7 @@ package ctr_pkg;
   localparam int unsigned TOA_W = TIME_W + TOA_FRAC_W;
   localparam int unsigned UPDATE_EPOCH = 4096;
   localparam int unsigned PERIOD_MIN = 32768;
+  localparam int unsigned PERIOD_MAX = 28_125_000;
 
   // Channelizer
   localparam int unsigned IN_W = 12;
@@ -55,6 +56,7 @@ package ctr_pkg;
   localparam int unsigned MAX_HYPOTHESES = 17;
   localparam int unsigned MAX_PEAKS = 8;
   localparam int unsigned MAX_VERIFY = 4;
+  localparam int unsigned CFAR_REF_LOG2_MAX = 6;
   localparam int unsigned CORR_JOB_CYCLES = 2048;
 
   // DMA

@@ -206,6 +206,9 @@ module ctr_regs_chan
   `CTR_ASSERT(CopyAtEpochOrIdle, copy |-> epoch_i || !busy_i)
   `CTR_ASSERT(ControlFollowsShadow, active_q.enable == shadow_q.enable)
   `CTR_ASSERT(NothingPendingWhenEqual, !pending_q |-> active_q == shadow_q)
+  `CTR_ASSERT(PeriodInRange,
+              shadow_q.period >= 32'(PERIOD_MIN) && shadow_q.period <= 32'(PERIOD_MAX))
+  `CTR_ASSERT(ReferenceLog2InRange, shadow_q.cfar.ref_log2 <= 3'(CFAR_REF_LOG2_MAX))
   // verilator lint_on SYNCASYNCNET
 
 endmodule

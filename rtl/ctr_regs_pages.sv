@@ -112,7 +112,9 @@ module ctr_regs_pages
   logic        [NUM_CLIENTS-1:0]            ring_enable_last_q;
   logic        [NUM_CLIENTS-1:0][     31:0] occupancy_q;
   logic        [NUM_CLIENTS-1:0]            ring_full;
+  logic        [NUM_CLIENTS-1:0][     31:0] ring_capacity;
   logic        [NUM_CLIENTS-1:0]            threshold_in_range;
+  logic        [NUM_CLIENTS-1:0]            threshold_above_ring;
   logic        [NUM_CLIENTS-1:0]            tail_from_tail_q;
   logic        [NUM_CLIENTS-1:0]            tail_to_head_q;
   logic        [NUM_CLIENTS-1:0]            head_from_tail_q;
@@ -168,9 +170,11 @@ module ctr_regs_pages
   end
 
   for (genvar c = 0; c < NUM_CLIENTS; c++) begin : g_occupancy
-    assign ring_full[c] = occupancy_q[c] >= 32'(1) << ring_size_i[c];
+    assign ring_capacity[c] = 32'(1) << ring_size_i[c];
+    assign ring_full[c] = occupancy_q[c] >= ring_capacity[c];
 
-    assign threshold_in_range[c] = wdata_i >= 32'd1 && wdata_i <= 32'(1) << ring_size_i[c];
+    assign threshold_in_range[c] = wdata_i >= 32'd1 && wdata_i <= ring_capacity[c];
+    assign threshold_above_ring[c] = ring_threshold_q[c] > ring_capacity[c];
   end
 
   // Check a set command against the owner table and the client's own sets
@@ -331,13 +335,13 @@ module ctr_regs_pages
                   wdata_i[30:24] >= 7'(MIN_OFFSETS) && wdata_i[30:24] <= 7'(MAX_OFFSETS);
             end
             CHAN_PERIOD: begin
-              value_ok_o = wdata_i >= 32'(PERIOD_MIN);
+              value_ok_o = wdata_i >= 32'(PERIOD_MIN) && wdata_i <= 32'(PERIOD_MAX);
             end
             CHAN_ACQ: begin
               value_ok_o = wdata_i[2:0] >= 3'd1 &&
                   wdata_i[2:0] <= 3'(COMBINE_EN ? MAX_BURSTS : 1) &&
                   wdata_i[12:8] >= 5'd1 && wdata_i[12:8] <= 5'(MAX_HYPOTHESES) &&
-                  wdata_i[18:16] <= 3'(MAX_VERIFY);
+                  wdata_i[18:16] <= 3'(MAX_VERIFY) && wdata_i[26:24] <= 3'(CFAR_REF_LOG2_MAX);
             end
             CHAN_LOCK: begin
               value_ok_o = wdata_i[19:16] != 4'd0;
@@ -378,7 +382,6 @@ module ctr_regs_pages
     if (!rst_ni) begin
       ring_enable_q <= '0;
       ring_tail_q <= '0;
-      ring_threshold_q <= '{default: 32'd1};
       timeout_q <= '0;
       set_rate_q <= '0;
     end else if (write_i) begin
@@ -391,14 +394,28 @@ module ctr_regs_pages
           ring_tail_q[write_client_i] <= '0;
         end
       end
-      if (write_offset_i == CLIENT_IRQ_THRESHOLD) begin
-        ring_threshold_q[write_client_i] <= wdata_i;
-      end
       if (write_offset_i == CLIENT_IRQ_TIMEOUT) begin
         timeout_q[write_client_i] <= wdata_i;
       end
       if (write_offset_i == CLIENT_SET_RATE) begin
         set_rate_q[write_client_i] <= wdata_i;
+      end
+    end
+  end
+
+  // Write the thresholds and clamp them to a smaller ring
+  // The ring size changes only on a management write, so the clamp never
+  // meets a threshold write, which is checked against the present size.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_threshold_q <= '{default: 32'd1};
+    end else begin
+      for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
+        if (write_i && write_client_i == client_t'(c) && write_offset_i == CLIENT_IRQ_THRESHOLD) begin
+          ring_threshold_q[c] <= wdata_i;
+        end else if (threshold_above_ring[c]) begin
+          ring_threshold_q[c] <= ring_capacity[c];
+        end
       end
     end
   end
@@ -501,5 +518,12 @@ module ctr_regs_pages
   // Check the outputs
   `CTR_ASSERT_KNOWN(SetCommandKnown, set_cmd_valid_o)
   `CTR_ASSERT_KNOWN(IrqKnown, irq_o)
+
+  // Check the thresholds
+  for (genvar c = 0; c < NUM_CLIENTS; c++) begin : g_threshold_check
+    `CTR_ASSERT(ThresholdNonZero, ring_threshold_q[c] != '0)
+    `CTR_ASSERT(ThresholdClampedWhileIdle, threshold_above_ring[c] |-> !ring_enable_q[c])
+    `CTR_ASSERT(ThresholdWithinRing, $stable(ring_size_i[c]) |-> !threshold_above_ring[c])
+  end
 
 endmodule
