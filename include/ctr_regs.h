@@ -41,6 +41,11 @@
 #define CTR_FEATURES_ACQ_SLOTS(v)    (((v) >> 24) & 0xFu)
 #define CTR_CARRIER_FREQ_MIN         1500000000u
 #define CTR_CARRIER_FREQ_MAX         1700000000u
+#define CTR_WEIGHT_MIN               1u
+#define CTR_WEIGHT_MAX               8u
+#define CTR_BUF_QUOTA_TOTAL          64u
+#define CTR_BUF_QUOTA_COMBINE_MIN    4u
+#define CTR_SLOT_QUOTA_TOTAL         8u
 #define CTR_INPUT_STATUS_HELD_OFF    (1u << 0)
 #define CTR_MGMT_IRQ_PPS             (1u << 0)
 #define CTR_MGMT_IRQ_HELD_OFF        (1u << 1)
@@ -62,6 +67,7 @@
 #define CTR_DROP_COUNT               0x020u
 #define CTR_ERROR_COUNT              0x024u
 #define CTR_OFFER_SKIPS              0x028u
+#define CTR_OFFER_SKIPS_COUNT(v)     ((v) & 0xFFFFu)
 #define CTR_ACQ_STATUS               0x040u
 #define CTR_ACQ_HANDOFF_SEQ          0x044u
 #define CTR_PEAK_POS(k)              (0x060u + 8u * (uint32_t)(k))
@@ -158,9 +164,20 @@
   ((((uint32_t)(shift) & 0x1Fu) << 19) | (((uint32_t)(gain) & 0xFFu) << 24))
 
 /* Limits of the channel registers; values outside them are refused */
+#define CTR_FORMAT_PREAMBLE_MIN      32u
+#define CTR_FORMAT_PREAMBLE_MAX      64u
+#define CTR_FORMAT_DECIM_MIN         64u
+#define CTR_FORMAT_DECIM_MAX         256u
 #define CTR_FORMAT_OFFSETS_MIN       10u
 #define CTR_FORMAT_OFFSETS_MAX       64u
 #define CTR_PERIOD_MIN               32768u
+#define CTR_PERIOD_MAX               28125000u
+#define CTR_ACQ_BURSTS_MAX           4u
+#define CTR_ACQ_HYPOTHESES_MAX       17u
+#define CTR_ACQ_VERIFY_MAX           4u
+#define CTR_ACQ_REF_LOG2_MAX         6u
+#define CTR_LOCK_MISSES_MIN          1u
+#define CTR_LOCK_MISSES_MAX          15u
 #define CTR_GAIN_RATE_SHIFT_MAX      7u
 #define CTR_GAIN_JERK_SHIFT_MAX      31u
 
