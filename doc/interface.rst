@@ -347,12 +347,13 @@ Offsets are from the page base ``0x1000 * (c + 1)``.
    * - ``0x020``
      - ``DROP_COUNT``
      - RO
-     - Records of this client dropped since reset. Reset 0.
+     - Records of this client dropped since reset, modulo 2\ :sup:`32`.
+       Reset 0.
    * - ``0x024``
      - ``ERROR_COUNT``
      - RO
-     - SLVERR and DECERR responses on this client's ring since reset.
-       Reset 0.
+     - SLVERR and DECERR responses on this client's ring since reset,
+       modulo 2\ :sup:`32`. Reset 0.
    * - ``0x028``
      - ``OFFER_SKIPS``
      - RO
