@@ -602,9 +602,8 @@ of range. ``PERIOD`` has one field of 32 bits.
        correlator no off-peak offset for its noise estimate.
    * - ``PERIOD``
      - The value is 32,768 (``PERIOD_MIN``) to 28,125,000 (``PERIOD_MAX``,
-       1 s). A longer period puts the bursts of an acquisition job more than
-       1 s apart, which restarts every collection, and the predictor's gains
-       have no valid placement there.
+       1 s). A longer period would put the bursts of an acquisition job more
+       than 1 s apart, which restarts every collection.
    * - ``ACQ``
      - Bursts are 1 to 4 with the ramp combine built and 1 without it,
        hypotheses are 1 to 17, peaks verified 0 to 4, and the reference
