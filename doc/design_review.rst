@@ -431,9 +431,12 @@ Those whose fix is not made are listed in the README's known issues.
        the reduced build, with one burst per job, a period that repeats this
        alignment never captures.
      - Minor
-     - Not fixed. The tracking bank would test settling on the start less
-       the guard, so a snapshot gets the whole epoch like a tracking update.
-     - Worked from the specification; no test
+     - The tracking bank tests an offered acquiring window for settling on
+       its snapshot start, the window start less *G* *R*, so the snapshot's
+       epoch is never before the update epoch of a tracking window. The
+       worst time from a close to its update and offer is given in the
+       tracking bank's "Update timing".
+     - Unit test ``track_snapshot_epoch``
    * - MR-2
      - At enable the update epoch is the enable time plus 64 samples, but
        the update leaves 74 + 73 *p* cycles after it, where *p* counts the
@@ -441,8 +444,12 @@ Those whose fix is not made are listed in the README's known issues.
        filters lack up to 1,104 samples of refill at *R* = 64 and the window
        is not marked unsettled.
      - Minor
-     - Not fixed. The epoch would advance with the pass count.
-     - Worked from the specification; no test
+     - The update epoch of a start moves by 5 samples for each window that
+       cannot settle, more than the 73 cycles that each test takes. A window
+       opened after ``MAX_PASSES`` windows that cannot settle is marked, and
+       its result is read as unsettled.
+     - Unit test ``track_enable_passes`` (254 and 255 windows that cannot
+       settle)
    * - MR-3
      - The gain table gave the noise of the corrected frequency estimate
        as that of the prediction. The frequency carried to the next window
@@ -466,9 +473,10 @@ Those whose fix is not made are listed in the README's known issues.
        last result is taken after 4,629 samples, past the 4,096-sample
        epoch, so its NCO update is late.
      - Minor
-     - Not fixed. The hand-off window count would come from the bank's
-       divider, or the search would be capped.
-     - Worked from the specification; no test
+     - The search is limited to 64 propagations, so a result waits at most
+       4,696 cycles behind it, and every update leaves at least 551 cycles
+       before its epoch. Older hand-offs are refused.
+     - Assertion ``result_hold_a``, unit test ``track_handoff_long``
    * - MR-6
      - A scheduler abort that met a tracking abort in the same cycle was
        dropped and raised again only on the next sweep.

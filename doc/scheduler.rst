@@ -163,6 +163,18 @@ channel's next window. Otherwise the update is sent in that cycle and the
 window is opened after it. While a job's capture is open, further offers of
 that channel are skipped and counted.
 
+The tracking bank offers a window only if its snapshot start (*S* - *G* ×
+*R*) passes the bank's settling test, so *E* is never earlier than the update
+epoch of the offered window, ``UPDATE_EPOCH`` samples after the close that
+produced the offer. The offer leaves the bank with that window's NCO update,
+at least 551 cycles before *E* whatever the tracking load (see the tracking
+bank's "Update timing"), and at least 928 cycles before *E* for the first
+windows after an enable. The check stays as a safety, and it can no longer
+fire when the update is sent within 551 cycles of the offer leaving the
+bank. It can still fire when the offer waits longer behind the offers and
+closes ahead of it, or for a window that the bank opened after
+``MAX_PASSES`` windows that could not settle.
+
 Snapshot closes
 ---------------
 

@@ -102,6 +102,10 @@ The constants are:
      - 64 input samples
    * - ``MAX_PASSES``
      - 255
+   * - ``HANDOFF_PASSES``
+     - 64
+   * - ``LEAD_STEP``
+     - 5 input samples
    * - *K*
      - min(floor(*fs* 2\ :sup:`32` / *f*\ :sub:`c`), 2\ :sup:`31` - 1)
    * - ``C_DOPPLER``
@@ -153,10 +157,10 @@ Each channel has an entry in a 24-entry state RAM and a few flops.
    * - ``hits``
      - u2
      - Measurements since the channel entered pull-in
-   * - ``win_handoff``, ``win_retuned``
+   * - ``win_handoff``, ``win_retuned``, ``win_unsettled``
      - 1 each
      - Flags of the outstanding window (first after a hand-off, first after
-       a new configuration)
+       a new configuration, opened although it cannot settle)
    * - *T*\ :sub:`h`, *F*\ :sub:`h`, *W*\ :sub:`h`, ``seq_h``
      - u54, s48, s32, u32
      - Predicted state and sequence number of a pending hand-off window
@@ -207,6 +211,10 @@ In the cycle after it takes the result it asserts ``cfg_epoch_valid_o`` with
 ``cfg_epoch_channel_o`` = *c* and samples ``cfg_pending_i[c]``. It reads
 ``chan_cfg_i[c]`` from the second cycle after that, so every rule below uses
 the configuration that is active after the epoch.
+
+When ``win_unsettled`` of the channel is set, a ``status`` of ``CORR_OK`` or
+``CORR_EDGE`` is read as ``CORR_UNSETTLED`` by every rule below, because the
+window was opened before its slot could settle (see "Next window").
 
 A result of a channel that is not running (it was disabled while the window
 was outstanding) yields its record, clears ``outstanding`` and does nothing
@@ -520,7 +528,7 @@ the window and its NCO update are:
 
 .. code-block:: text
 
-   E      = close.close_time + EPOCH            update epoch
+   E      = close.close_time + EPOCH            update epoch after a result
    start  = ((T' + 32) >> 6) - h * R            mod 2^48
    Tn     = T' >> 6
    fE     = wrap48(F' - ((W' * sat32(s48(Tn - E))) >> 16))
@@ -530,15 +538,40 @@ The time from *E* to the window is limited to 2\ :sup:`31` - 1 samples in
 *fE*. With a period of more than about 2\ :sup:`31` samples and a rate that
 is not zero, the NCO frequency at the window then differs from *F'*.
 
-If ``time_reached(start, E + settle(R))`` is false, the window would start
-before the slot has settled after the update, so it cannot be captured. It is
-not opened, but it still counts as a window of the channel: it takes the next
-sequence number and yields a miss record (see "Windows that cannot settle").
-The state is then propagated by one more period (*s* = *P*) and the test is
-repeated for the following window. If a hand-off is still pending and
-``seq_h`` equals the sequence number of that following window, the hand-off
-is taken there instead, as above. After ``MAX_PASSES`` windows that cannot
-settle, the next window is opened where it is.
+The settling test is made on the earliest sample that the window's slot
+must deliver settled. For a tracking window, and for an acquiring window that
+is not offered because a hand-off is pending, that is ``start``. For an
+acquiring window that is offered on ``acq_window_o`` (see below), it is the
+start of the scheduler's snapshot of that window, which begins *G* *R*
+samples earlier, with *G* = ``guard_rows(R)`` the guard rows of the search
+(``ctr_pkg``, from 10 to 36). Let *G* = 0 for the other windows. If
+
+.. code-block:: text
+
+   time_reached(start - G * R, E + settle(R))
+
+is false, the window would start before the slot has settled after the
+update, so it cannot be captured. It is not opened, but it still counts as a
+window of the channel: it takes the next sequence number and yields a miss
+record (see "Windows that cannot settle"). The state is then propagated by
+one more period (*s* = *P*) and the test is repeated for the following
+window, with its own *G*. If a hand-off is still pending and ``seq_h``
+equals the sequence number of that following window, the hand-off is taken
+there instead, as above. After a result, *E* stays the same for every
+window of the loop. After a start it moves by ``LEAD_STEP`` for each window
+that could not settle (see "Enable and disable").
+
+After ``MAX_PASSES`` windows that cannot settle, the next window is opened
+where it is, even if it fails the test as well. It then carries
+``win_unsettled``, so its result is read as unsettled and its record is never
+reported as measured. This happens only when a start names a ``START`` more
+than 255 periods in the past.
+
+Because an offered window passes the test on its snapshot start, the
+snapshot's own update epoch, 20 *R* before the snapshot start, is never
+earlier than *E*. The scheduler therefore has as long to retune its slot for
+the snapshot as the bank has to retune the channel's slot, and the offer
+leaves the bank in the same cycle as the channel's NCO update.
 
 The window descriptor has ``slot`` = ``channel`` = ``buffer`` = *c*,
 ``client`` = ``chan_owner_i[c]``, ``generation`` = the new generation,
@@ -554,8 +587,8 @@ The window of an acquiring channel without a pending hand-off is also sent on
 ``acq_window_o`` with ``centre_freq`` = low 32 bits of fS >> 16 and
 ``centre_rate`` = *W'*, the words valid at the window's start.
 
-The state RAM then holds (*T'*, *F'*, *W'*, *J'*) and the sequence number
-of the opened window.
+The state RAM then holds (*T'*, *F'*, *W'*, *J'*), the sequence number
+of the opened window and its flags.
 
 Records
 -------
@@ -699,8 +732,16 @@ The stopping state becomes the pending hand-off (*T*\ :sub:`h`,
 *F*\ :sub:`h`, *W*\ :sub:`h`, ``seq_h`` = *n*), the generation changes, and
 the ack has ``accepted`` = 1 and ``seq`` = *n*. Window *n* is then opened in
 pull-in from that state, after the windows before it have been processed as
-acquiring windows. If the loop has not stopped after ``MAX_PASSES`` + 1
+acquiring windows. If the loop has not stopped after ``HANDOFF_PASSES``
 propagations, the hand-off is discarded.
+
+The search holds the channel's next result for 73 cycles per propagation,
+and with it the result stream (see "Update timing"), so the number of
+propagations is limited to keep every NCO update in time. Note that a
+hand-off is therefore accepted only when window *n* lies within 64 periods
+of the hand-off's ``toa``. A search over a retained snapshot set whose peak
+is older than about 63 periods (63 s at a period of 1 s, 73 ms at
+``PERIOD_MIN``) is refused.
 
 Note that the windows between the hand-off and window *n* are not offered to
 the scheduler, and that a configuration epoch of the acquiring channel before
@@ -716,18 +757,28 @@ is 0, ``misses`` and ``hits`` are 0, and the state is *T* = 64
 ``centre_rate``, *J* = 0. With ``warm`` = 0 the lock state is
 ``LOCK_ACQUIRING``, and with ``warm`` = 1 it is ``LOCK_PULL_IN``, so an almanac
 prediction is tracked at once. The first window is built as in "Next window"
-with *s* = 0 and *E* = ``now_i`` + ``LEAD``, where ``now_i`` is sampled when
-the bank takes the enable. Its sequence number is 0. It is captured when
+with *s* = 0, where ``now_i`` is sampled when the bank takes the enable. Its
+sequence number is 0. The update epoch of window *p* of the start, counted
+from 0 over the windows that cannot settle, is
 
 .. code-block:: text
 
-   time_reached(START - h R, now_i + LEAD + settle(R))
+   E(p) = now_i + LEAD + LEAD_STEP * p
 
-that is, when ``START`` is at least (20 + *h*) *R* + 64 input samples after
-``now_i``. Otherwise it cannot settle and yields its miss record with
-sequence number 0, and the channel goes on by whole periods as for any
-window, so the first window that is opened has the next free sequence
-number.
+because the datapath takes 73 cycles, less than ``LEAD_STEP`` samples, to
+test each further window. So the update of the window that is opened always
+leaves the bank at least 58 samples before its epoch, and the slot has
+settle(*R*) samples to refill after it. Window 0 is captured when
+
+.. code-block:: text
+
+   time_reached(START - h R - G R, now_i + LEAD + settle(R))
+
+that is, when ``START`` is at least (20 + *h* + *G*) *R* + 64 input samples
+after ``now_i``, with *G* as in "Next window" (0 for a warm start).
+Otherwise it cannot settle and yields its miss record with sequence number
+0, and the channel goes on by whole periods as for any window, so the first
+window that is opened has the next free sequence number.
 
 A channel is stopped when ``chan_cfg_i[c].enable`` is low and the channel is
 running. The generation changes, the lock state becomes ``LOCK_ACQUIRING``, a
@@ -786,3 +837,61 @@ only after the close of its previous one was delivered.
 Reset clears the channel flags, the queue and the datapath. The state RAM is
 not cleared, because a channel reads it only after a start has written it.
 The bank takes no input in reset and in the first cycle after it.
+
+Update timing
+-------------
+
+The NCO update of a window must reach the channelizer before the frame of
+its epoch sample *E*. After a result, *E* is ``EPOCH`` samples (65,536
+cycles) after ``close_time``. The table gives the worst time from
+``close_time`` to the update when the 24 tracking windows close together, a
+verification job has just started on the correlator and hand-off searches
+are in place.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 62 20 18
+
+   * - Step
+     - Cycles
+     - Total
+   * - Close event leaves the window capture (both lanes past
+       ``close_time``, at most 256 samples)
+     - 4,096
+     - 4,096
+   * - One verification job ahead, then the 24 tracking jobs
+     - 2,052 + 24 × 2,048
+     - 55,300
+   * - Result stream held by at most two hand-off searches
+     - 2 × 4,696
+     - 64,692
+   * - Datapath with at most 3 windows that cannot settle
+     - 74 + 3 × 73
+     - 64,985
+
+So every update leaves at least 551 cycles before its epoch. The terms are
+bounded as follows.
+
+* A hand-off search holds a result only when it is of the searching channel,
+  and only until the search leaves the datapath. With at most
+  ``HANDOFF_PASSES`` propagations and at most 23 cycles in which tokens of
+  other channels recirculate, a result waits at the head of its stream for
+  at most 73 × ``HANDOFF_PASSES`` + 24 = 4,696 cycles. The assertion
+  ``result_hold_a`` checks this bound on every result.
+* The scheduler offers one hand-off at a time and forms a new one only after
+  a verification, which the correlator starts only while no tracking job
+  waits. While the results of windows that closed together are held or
+  processed, tracking jobs wait, so only the searches that were running or
+  offered when the windows closed can hold them, and these end within two
+  search times.
+* After a result, windows that cannot settle arise only when the window and
+  the epoch do not fit into one period. With ``offsets`` at most 64, *R* at
+  most 256 and a period of at least ``PERIOD_MIN``, at most 2 windows fail
+  the test, and 3 with the largest time correction of a measurement.
+
+An offered window is placed so that its snapshot epoch is not before *E*,
+and its offer leaves with the update, so the same bound holds for the
+offer. The scheduler then has the remaining 551 cycles to take the offer
+from its queue and send the snapshot's update. After a start the update
+leaves at least 58 samples (928 cycles) before *E* (see "Enable and
+disable").
