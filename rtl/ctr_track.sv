@@ -233,17 +233,20 @@ module ctr_track
   // multiplexer is not evaluated while the bank is idle
   always_ff @(posedge clk_i) begin
     if (recirculate) begin
-      skid_q           <= out_token;
-      skid_q.first     <= 1'b0;
-      skid_q.pass      <= out_token.pass + 8'd1;
-      skid_q.prop_toa  <= out_token.toa_next;
+      skid_q <= out_token;
+      skid_q.first <= 1'b0;
+      skid_q.pass <= out_token.pass + 8'd1;
+      skid_q.epoch_lead <= out_token.epoch_lead +
+          ((out_token.op == OP_START) ? 13'(LEAD_STEP) : 13'd0);
+      skid_q.prop_toa <= out_token.toa_next;
       skid_q.prop_freq <= out_token.freq_next;
       skid_q.prop_rate <= out_token.rate_next;
     end else if (take_new) begin
-      skid_q         <= '0;
-      skid_q.first   <= 1'b1;
-      skid_q.channel <= take_channel;
-      skid_q.now     <= now_i;
+      skid_q            <= '0;
+      skid_q.first      <= 1'b1;
+      skid_q.channel    <= take_channel;
+      skid_q.now        <= now_i;
+      skid_q.epoch_lead <= take_start ? 13'(LEAD) : 13'(UPDATE_EPOCH);
       if (take_result) begin
         skid_q.op         <= OP_RESULT;
         skid_q.status     <= result_i.status;
@@ -484,6 +487,7 @@ module ctr_track
       state_wdata.jerk = out_token.prop_jerk;
       state_wdata.win_handoff = out_token.take_handoff;
       state_wdata.win_retuned = out_token.cfg_pending;
+      state_wdata.win_unsettled = !out_token.reached;
       state_wdata.seq = out_token.open_seq;
       if (out_token.op == OP_START) begin
         state_wdata.misses = '0;
@@ -612,6 +616,27 @@ module ctr_track
 
   // verilator lint_on UNUSEDSIGNAL
 
+  // Count the cycles that the head result waits
+  // A hand-off search holds its channel's result for one datapath pass per
+  // propagation, and recirculating tokens of the other channels can add a cycle
+  // each. The update timing of the specification rests on this bound.
+  localparam int unsigned PASS_CYCLES = 73;
+  localparam int unsigned RESULT_HOLD_MAX = PASS_CYCLES * int'(HANDOFF_PASSES) + NUM_CHANNELS;
+
+`ifndef SYNTHESIS
+  logic [15:0] result_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_wait_q <= '0;
+    end else if (result_valid_i && !result_ready_o) begin
+      result_wait_q <= result_wait_q + 16'd1;
+    end else begin
+      result_wait_q <= '0;
+    end
+  end
+`endif
+
   // Invariants
   // The assertions sample rst_ni in their disable clause, which lint takes for a
   // synchronous use of the asynchronous reset.
@@ -625,6 +650,7 @@ module ctr_track
   `CTR_ASSERT(exit_inflight_a, out_valid |-> inflight_pad[exit_channel])
   `CTR_ASSERT(exit_channel_a, out_valid |-> 32'(exit_channel) < NUM_CHANNELS)
   `CTR_ASSERT(queue_bound_a, 32'(fifo_count) <= NUM_CHANNELS)
+  `CTR_ASSERT(result_hold_a, 32'(result_wait_q) <= RESULT_HOLD_MAX)
   `CTR_ASSERT_KNOWN(record_valid_known_a, record_valid_o)
   `CTR_ASSERT_KNOWN(open_valid_known_a, open_valid_o)
   // verilator lint_on SYNCASYNCNET

@@ -8,6 +8,8 @@ package ctr_track_pkg;
   localparam int unsigned FS = 28_125_000;
   localparam int unsigned LEAD = 64;
   localparam logic [7:0] MAX_PASSES = 8'd255;
+  localparam logic [7:0] HANDOFF_PASSES = 8'd64;
+  localparam int unsigned LEAD_STEP = 5;
   localparam int unsigned THIRD = 21_845;
   localparam int unsigned C_DOPPLER = 109_863_281;
   localparam int unsigned C_RATE = 184_172_677;
@@ -68,6 +70,7 @@ package ctr_track_pkg;
     logic [1:0]         hits;
     logic               win_handoff;
     logic               win_retuned;
+    logic               win_unsettled;
     toa_t               handoff_toa;
     freq_t              handoff_freq;
     logic signed [31:0] handoff_rate;
@@ -77,10 +80,11 @@ package ctr_track_pkg;
   // Token carried through the datapath
   typedef struct packed {
     // Identity
-    track_op_e  op;
-    logic       first;
-    logic [7:0] pass;
-    channel_t   channel;
+    track_op_e   op;
+    logic        first;
+    logic [7:0]  pass;
+    channel_t    channel;
+    logic [12:0] epoch_lead;
 
     // Channel flags when taken
     logic        running;
@@ -162,6 +166,10 @@ package ctr_track_pkg;
     lock_state_e        lock_final;
     logic [15:0]        settle;
     logic [15:0]        handoff_margin;
+    logic               offered;
+    decim_t             decim;
+    logic [5:0]         guard;
+    logic [15:0]        guard_span;
 
     // Propagation
     toa_t                     toa_step;

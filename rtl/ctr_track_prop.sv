@@ -33,6 +33,7 @@ module ctr_track_prop
   localparam int unsigned L_CUBE = mult_latency(34, STEP_SQUARE_W);
   localparam int unsigned L_DELAY = mult_latency(52, 32);
   localparam int unsigned L_SLOPE = mult_latency(32, 32) + 1;
+  localparam int unsigned L_GUARD = mult_latency(8, 10);
 
   // Stage s is computed from register s - 1, and a unit started from register s
   // delivers its output to stage s + latency + 1
@@ -43,6 +44,10 @@ module ctr_track_prop
   localparam int unsigned ST_LIMITS = ST_SEL + LA + 1;
   localparam int unsigned ST_SPAN = ST_SEL + L_SPAN + 1;
   localparam int unsigned ST_OFFSET = ST_SPAN + 1;
+  localparam int unsigned ST_GUARD = ST_SEL + 1;
+  localparam int unsigned ST_GUARD_SPAN = ST_GUARD + L_GUARD + 1;
+  localparam int unsigned LAUNCH_GUARD = max2(ST_LIMITS, ST_GUARD_SPAN);
+  localparam int unsigned ST_GUARDED = LAUNCH_GUARD + LA + 1;
   localparam int unsigned ST_ADV = ST_TWICE + L_ADV + 1;
   localparam int unsigned ST_FSUM = ST_ADV + LA + 1;
   localparam int unsigned ST_FNEXT = ST_FSUM + 1;
@@ -64,6 +69,9 @@ module ctr_track_prop
   localparam int unsigned ST_FINAL = LAUNCH_FINAL + LA + 1;
   localparam int unsigned LAST = max2(ST_FINAL, ST_CHECK);
 
+  if (ST_GUARDED > ST_START) begin : g_stage_check
+    $error("ctr_track_prop: guarded limit comes after the settling check");
+  end
 
 
   logic         valid_q[LAST+1];
@@ -118,6 +126,7 @@ module ctr_track_prop
   logic signed [              83:0] delay_product;
   logic signed [              63:0] epoch_slope_product;
   logic signed [              63:0] start_slope_product;
+  logic signed [              17:0] guard_product;
 
   assign step_sel   = $signed({1'b0, tok_q[ST_SEL].step});
   assign step_twice = $signed({1'b0, tok_q[ST_TWICE].step});
@@ -168,6 +177,18 @@ module ctr_track_prop
       .a_i  (tok_q[ST_TWICE].rate_twice),
       .b_i  (step_twice),
       .p_o  (advance_product)
+  );
+
+  ctr_mult #(
+      .A_W          (8),
+      .B_W          (10),
+      .LATENCY      (L_GUARD),
+      .SPLIT_PRODUCT(1'b1)
+  ) u_mult_guard (
+      .clk_i(clk_i),
+      .a_i  ($signed({2'b00, tok_q[ST_GUARD].guard})),
+      .b_i  ($signed({1'b0, tok_q[ST_GUARD].decim})),
+      .p_o  (guard_product)
   );
 
   // Add the third of the jerk to the rate
@@ -254,6 +275,7 @@ module ctr_track_prop
   // Propagation adders
   toa_t                toa_step;
   sample_time_t        earliest;
+  sample_time_t        guarded;
   sample_time_t        handoff_limit;
   toa_t                outstanding_half;
   logic         [49:0] freq_advanced;
@@ -285,6 +307,17 @@ module ctr_track_prop
       .b_i    (TIME_W'(tok_q[ST_SEL].settle)),
       .carry_i(1'b0),
       .sum_o  (earliest)
+  );
+
+  // Move the limit of an offered window by its snapshot guard
+  ctr_track_add #(
+      .WIDTH(TIME_W)
+  ) u_add_guarded (
+      .clk_i  (clk_i),
+      .a_i    (tok_q[LAUNCH_GUARD].earliest),
+      .b_i    (TIME_W'(tok_q[LAUNCH_GUARD].guard_span)),
+      .carry_i(1'b0),
+      .sum_o  (guarded)
   );
 
   ctr_track_add #(
@@ -468,7 +501,22 @@ module ctr_track_prop
         tok_d[ST_SEL].take_handoff = 1'b1;
         tok_d[ST_SEL].step = '0;
       end
+
+      // Mark a window that will be offered to the scheduler
+      tok_d[ST_SEL].decim = cfg_sel.corr.decim;
+      tok_d[ST_SEL].offered = ((t.op == OP_RESULT && t.running) || t.op == OP_START) &&
+          tok_d[ST_SEL].lock_final == LOCK_ACQUIRING &&
+          !(t.op == OP_RESULT && t.pending && !(tok_d[ST_SEL].take_handoff || t.restart));
     end
+
+    // Take the guard rows of an offered window's snapshot
+    begin
+      track_token_t t;
+      t = tok_q[ST_GUARD-1];
+      tok_d[ST_GUARD].guard = t.offered ? guard_rows(t.decim) : '0;
+    end
+    tok_d[ST_GUARD_SPAN].guard_span = 16'(guard_product);
+    tok_d[ST_GUARDED].earliest = guarded;
 
     // Form the rate terms
     begin
@@ -534,7 +582,8 @@ module ctr_track_prop
       tok_d[ST_CHECK].handoff_done = handoff_done;
       tok_d[ST_CHECK].handoff_count = t.handoff_count + seq_t'(t.beyond);
       if (t.op == OP_HANDOFF) begin
-        tok_d[ST_CHECK].recirculate = t.accept && !handoff_done && (t.pass != MAX_PASSES);
+        tok_d[ST_CHECK].recirculate = t.accept && !handoff_done &&
+            (t.pass != HANDOFF_PASSES - 8'd1);
       end else if ((t.op == OP_RESULT && t.running) || t.op == OP_START) begin
         tok_d[ST_CHECK].recirculate = !reached && (t.pass != MAX_PASSES);
       end else begin

@@ -36,6 +36,7 @@ module ctr_track_update
 
   // Measurement stages: stage s is computed from register s - 1, and a unit
   // started from register s delivers its output to stage s + latency + 1
+  localparam int unsigned ST_STATUS = 1;
   localparam int unsigned LAUNCH_D = 1;
   localparam int unsigned ST_FSUM = 2;
   localparam int unsigned ST_MEAS = 3;
@@ -121,7 +122,7 @@ module ctr_track_update
 
   assign epoch_base = (tok_q[LAUNCH_D].op == OP_START) ? tok_q[LAUNCH_D].now :
       tok_q[LAUNCH_D].close_time;
-  assign epoch_offset = (tok_q[LAUNCH_D].op == OP_START) ? 13'(LEAD) : 13'(UPDATE_EPOCH);
+  assign epoch_offset = tok_q[LAUNCH_D].epoch_lead;
 
   ctr_track_add #(
       .WIDTH(TOA_W)
@@ -430,6 +431,16 @@ module ctr_track_update
   always_comb begin
     for (int s = 1; s <= LAST; s++) begin
       tok_d[s] = tok_q[s-1];
+    end
+
+    // Read the status of a window opened unsettled as unsettled
+    begin
+      track_token_t t;
+      t = tok_q[ST_STATUS-1];
+      if (t.first && t.op == OP_RESULT && t.state.win_unsettled &&
+          (t.status == CORR_OK || t.status == CORR_EDGE)) begin
+        tok_d[ST_STATUS].status = CORR_UNSETTLED;
+      end
     end
 
     tok_d[ST_FSUM].freq_sum = measured_freq;
