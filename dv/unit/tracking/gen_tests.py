@@ -289,17 +289,18 @@ def test_skip(seed, carrier_phase):
     assert all(r["miss_reason"] == tm.MISS_NOT_SETTLED for r in mine if r["seq"] % 2)
 
     # A hand-off due at the window after an unsettled one is taken there
-    truth = Truth(31_000, period, 7_000.0, 0.0)
+    # Zero Doppler keeps the grid on whole samples, so the hand-off window
+    # settles exactly at its limit
+    truth = Truth(31_000, period, 0.0, 0.0)
     sc.truth[14] = truth
-    sc.write_cfg(14, tracking_cfg(period, 31_000, 7_000.0, 0.0, warm=0, owner=2,
+    sc.write_cfg(14, tracking_cfg(period, 31_000, 0.0, 0.0, warm=0, owner=2,
                                   gain_rate=2000))
     for _ in range(3):
         sc.result(14, status=tm.CORR_EMPTY)
     outstanding = sc.window[14]
     burst = truth.burst_near(outstanding["start"] - period + 8 * 64)
     handoff_time = tm.mask(outstanding["start"] + period - tm.EPOCH - tm.settle(64) + 1, 48)
-    sc.handoff(14, sc.bank.ch[14].generation, handoff_time, int(round(burst * 64)),
-               freq_word(7_000.0), 0)
+    sc.handoff(14, sc.bank.ch[14].generation, handoff_time, int(round(burst * 64)), 0, 0)
     target = sc.acks[-1]["seq"]
     assert sc.acks[-1]["accepted"] == 1 and target == outstanding["seq"] + 2, sc.acks[-1]
     sc.result(14, status=tm.CORR_EMPTY)
@@ -530,7 +531,8 @@ class RateStepTruth(Truth):
 
 def lead(cfg):
     """Samples from the enable to the earliest first window that can settle."""
-    return (20 + (cfg.offsets >> 1)) * cfg.decim + tm.LEAD
+    guard = 0 if cfg.warm else tm.guard_rows(cfg.decim)
+    return (20 + (cfg.offsets >> 1) + guard) * cfg.decim + tm.LEAD
 
 
 def channel_records(sc, c):
@@ -543,10 +545,11 @@ def test_first_window(seed, carrier_phase):
     period = 50_000
     now = 200_000
     sc.set_now(now)
-    probe = tracking_cfg(period, 0, 0.0, 0.0)
-    below = tm.mask(now + lead(probe) - 1, 48)
-    exact = tm.mask(now + lead(probe), 48)
-    cases = [(0, below, 1), (1, exact, 1), (2, below, 0), (3, exact, 0)]
+    # An acquiring window must also settle for the guard rows of its snapshot
+    cases = []
+    for c, warm, offset in [(0, 1, -1), (1, 1, 0), (2, 0, -1), (3, 0, 0)]:
+        probe = tracking_cfg(period, 0, 0.0, 0.0, warm=warm)
+        cases.append((c, tm.mask(now + lead(probe) + offset, 48), warm))
     for c, start, warm in cases:
         sc.truth[c] = Truth(start, period, 2_000.0 * c, 0.0)
         sc.write_cfg(c, tracking_cfg(period, start, 2_000.0 * c, 0.0, warm=warm, owner=c),
@@ -557,7 +560,7 @@ def test_first_window(seed, carrier_phase):
     for c, start, warm in cases:
         first = channel_records(sc, c)
         opened = sc.window[c]["seq"]
-        if start == below:
+        if start == tm.mask(now + lead(tracking_cfg(period, 0, 0.0, 0.0, warm=warm)) - 1, 48):
             assert opened == 1 and len(first) == 1, (c, opened, first)
             reason = tm.MISS_NOT_SETTLED if warm else tm.MISS_ACQUIRING
             assert first[0]["seq"] == 0 and first[0]["miss_reason"] == reason
@@ -781,6 +784,123 @@ def test_random(seed, carrier_phase):
     sc.wait(2000)
     return sc
 
+def test_enable_passes(seed, carrier_phase):
+    """Starts whose first window settles 254 windows after the enable, and one
+    that reaches MAX_PASSES and opens a window that cannot settle."""
+    sc = start_scenario("enable_passes", seed, carrier_phase)
+    period = 12_000
+    now = 5_000_000
+    sc.set_now(now)
+    sc.stim.append("epochs 1")
+
+    # START whose window p0 is the first that settles, on a grid of whole samples
+    def start_for(cfg, first):
+        guard = 0 if cfg.warm else tm.guard_rows(cfg.decim)
+        return tm.mask(now + tm.LEAD + tm.LEAD_STEP * first
+                       + (20 + (cfg.offsets >> 1) + guard) * cfg.decim - first * period, 48)
+
+    cases = [(0, 1, 254), (1, 0, 254), (2, 1, 256)]
+    for c, warm, first in cases:
+        cfg = tracking_cfg(period, 0, 0.0, 0.0, warm=warm, owner=c, gain_rate=2000)
+        cfg.start = start_for(cfg, first)
+        sc.truth[c] = Truth(cfg.start, period, 0.0, 0.0)
+        sc.write_cfg(c, cfg, wait=0)
+    sc.wait(25_000)
+
+    # Each update leaves before an epoch that moved by LEAD_STEP per window
+    for c, warm, first in cases:
+        opened = min(first, tm.MAX_PASSES)
+        assert sc.window[c]["seq"] == opened, (c, sc.window[c]["seq"])
+        assert sc.update[c]["epoch"] == now + tm.LEAD + tm.LEAD_STEP * opened
+        assert sc.bank.ch[c].win_unsettled == int(first > tm.MAX_PASSES)
+        assert [r["seq"] for r in channel_records(sc, c)] == list(range(opened))
+    assert sc.acq_windows[-1]["window"]["seq"] == 254
+
+    # The window opened unsettled is never measured, the next one is
+    for c, warm, _ in cases:
+        sc.result(c, status=tm.CORR_OK if warm else tm.CORR_EMPTY)
+    record = channel_records(sc, 2)[-1]
+    assert record["miss_reason"] == tm.MISS_NOT_SETTLED and not record["flags"] & tm.FLAG_MEASURED
+    for c, warm, _ in cases:
+        sc.result(c, status=tm.CORR_OK if warm else tm.CORR_EMPTY)
+    assert any(r["flags"] & tm.FLAG_MEASURED for r in channel_records(sc, 2)
+               if r["seq"] > tm.MAX_PASSES)
+    return sc
+
+
+def test_snapshot_epoch(seed, carrier_phase):
+    """At R = 256 an offered window settles on its snapshot start, the others on
+    their own start."""
+    sc = start_scenario("snapshot_epoch", seed, carrier_phase)
+    sc.stim.append("epochs 1")
+
+    # The next window starts 288 samples past the settling limit of its own start
+    period = 84_000
+    base = dict(decim=256, offsets=16, owner=1)
+    start = tm.mask(sc.now + 20_000, 48)
+    for c, warm in [(4, 0), (5, 1), (6, 0)]:
+        sc.truth[c] = Truth(start, period, 0.0, 0.0)
+        sc.write_cfg(c, tracking_cfg(period, start, 0.0, 0.0, warm=warm, **base), wait=0)
+    sc.wait(400)
+    for _ in range(4):
+        sc.result(4, status=tm.CORR_EMPTY)
+        sc.result(5)
+    assert [w["window"]["seq"] for w in sc.acq_windows if w["window"]["channel"] == 4] == \
+        [0, 2, 4, 6, 8], sc.acq_windows
+    assert sc.window[5]["seq"] == 4
+    skipped = [r for r in channel_records(sc, 4) if r["seq"] % 2]
+    assert skipped and all(r["miss_reason"] == tm.MISS_ACQUIRING and r["cn0"] == 0
+                           for r in skipped)
+
+    # Windows before a pending hand-off are not offered and settle on their start
+    sc.result(6, status=tm.CORR_EMPTY)
+    outstanding = sc.window[6]
+    sc.handoff(6, sc.bank.ch[6].generation, tm.mask(outstanding["start"] + period, 48),
+               (outstanding["start"] + 8 * 256 - period) << 6, 0, 0)
+    target = sc.acks[-1]["seq"]
+    assert sc.acks[-1]["accepted"] == 1 and target == outstanding["seq"] + 2, sc.acks[-1]
+    offers = len(sc.acq_windows)
+    sc.result(6, status=tm.CORR_EMPTY)
+    assert sc.window[6]["seq"] == outstanding["seq"] + 1 and len(sc.acq_windows) == offers
+    sc.result(6, status=tm.CORR_EMPTY)
+    assert sc.window[6]["seq"] == target and sc.window[6]["kind"] == tm.WIN_TRACK
+    return sc
+
+
+def test_handoff_long(seed, carrier_phase):
+    """The longest hand-off search holds the acquiring channel's result while 24
+    windows that closed together come in at the correlator's pace."""
+    sc = start_scenario("handoff_long", seed, carrier_phase)
+    period = 32_768
+    start = tm.mask(sc.now + 5_000, 48)
+    for c in range(tm.NUM_CHANNELS):
+        warm = int(c != 0)
+        doppler = 0.0 if c == 0 else 150.0 * c - 1_800.0
+        sc.truth[c] = Truth(start, period, doppler, 0.0)
+        sc.write_cfg(c, tracking_cfg(period, start, doppler, 0.0, warm=warm, owner=c % 4),
+                     wait=0)
+    sc.wait(400)
+    outstanding = sc.window[0]
+    assert all(sc.window[c]["start"] == outstanding["start"] for c in range(tm.NUM_CHANNELS))
+
+    # A peak m periods back takes m + 1 propagations, so 64 is refused and 63 kept
+    generation = sc.bank.ch[0].generation
+    for back, wait in [(tm.HANDOFF_PASSES, 5_000), (tm.HANDOFF_PASSES - 1, 0)]:
+        toa = tm.mask((start - back * period) << 6, 54)
+        sc.handoff(0, generation, start, toa, 0, 0, wait=wait)
+    assert [(a["accepted"], a["seq"]) for a in sc.acks] == [(0, 0), (1, 1)], sc.acks
+
+    # Results every 2,048 cycles from the close, the searching channel first
+    window = sc.window[0]
+    sc.set_now(tm.mask(window["start"] + (window["length"] + 20) * window["decim"], 48))
+    sc.stim.append("epochs 1")
+    sc.result(0, status=tm.CORR_EMPTY, wait=2_048)
+    for c in range(1, tm.NUM_CHANNELS):
+        sc.result(c, wait=2_048)
+    assert sc.window[0]["kind"] == tm.WIN_TRACK and sc.window[0]["seq"] == 1
+    return sc
+
+
 TESTS = {
     "warm_ramp": test_warm_ramp,
     "skip": test_skip,
@@ -797,6 +917,9 @@ TESTS = {
     "step_long": test_step_long,
     "saturate": test_saturate,
     "noise": test_noise,
+    "enable_passes": test_enable_passes,
+    "snapshot_epoch": test_snapshot_epoch,
+    "handoff_long": test_handoff_long,
 }
 
 

@@ -200,6 +200,54 @@ module tb_track;
     end
   end
 
+  // Present time advanced from the last 'now' command, one sample per 16 cycles
+  longint cycle;
+  longint now_cycle;
+  logic   check_epochs;
+  int     late_updates;
+
+  always @(posedge clk_i) begin
+    cycle <= cycle + 1;
+  end
+
+  // An update must leave before the frame of its epoch sample
+  always @(posedge clk_i) begin
+    if (rst_ni && check_epochs && update_valid) begin
+      longint lead_samples;
+      lead_samples = longint'($signed(update.epoch - now));
+      if (cycle - now_cycle >= lead_samples * CYCLES_PER_SAMPLE) begin
+        late_updates++;
+        errors++;
+        $error("update of slot %0d for epoch %0d leaves %0d cycles after time %0d", update.slot,
+               update.epoch, cycle - now_cycle, now);
+      end
+    end
+  end
+
+  // Longest wait of a result at the head of its stream
+  int wait_length;
+  int longest_wait;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni || !result_valid || result_ready) begin
+      wait_length <= 0;
+    end else begin
+      wait_length <= wait_length + 1;
+      if (wait_length + 1 > longest_wait) begin
+        longest_wait <= wait_length + 1;
+      end
+    end
+  end
+
+  // A snapshot of an offered window settles no earlier than the bank's own update
+  function automatic sample_time_t snapshot_epoch(input window_desc_t window);
+    return window.start - sample_time_t'((guard_rows(window.cfg.decim) + 20) * window.cfg.decim);
+  endfunction
+
+  `CTR_ASSERT(snapshot_epoch_a,
+              acq_window_valid |-> update_valid && update.slot == acq_window.window.slot &&
+                  time_reached(snapshot_epoch(acq_window.window), update.epoch))
+
   // Longest run of results taken in consecutive cycles
   int run_length;
   int longest_run;
@@ -445,6 +493,11 @@ module tb_track;
     errors = 0;
     dropped = 0;
     longest_run = 0;
+    longest_wait = 0;
+    late_updates = 0;
+    check_epochs = 1'b0;
+    cycle = 0;
+    now_cycle = 0;
     just_reset = 1'b0;
     now = '0;
     chan_cfg = '0;
@@ -488,6 +541,13 @@ module tb_track;
           logic [47:0] t;
           void'($sscanf(line, "now %h", t));
           now = t;
+          now_cycle = cycle;
+        end
+        "epochs": begin
+          void'($sscanf(line, "epochs %h", value));
+          check_epochs = value[0];
+          $display("tracking %s: update epochs checked against the cycle count %0d", test_name,
+                   value);
         end
         "wait": begin
           void'($sscanf(line, "wait %h", value));
@@ -517,6 +577,8 @@ module tb_track;
              checked, dropped, errors);
     $display("tracking %s: longest run of results in consecutive cycles %0d", test_name,
              longest_run);
+    $display("tracking %s: longest wait of a result %0d cycles, %0d late updates", test_name,
+             longest_wait, late_updates);
     if (errors != 0) begin
       $error("tracking %s: outputs differ from the model", test_name);
     end

@@ -4,6 +4,8 @@ FS = 28_125_000
 EPOCH = 4096
 LEAD = 64
 MAX_PASSES = 255
+HANDOFF_PASSES = 64
+LEAD_STEP = 5
 C_DOPPLER = 109_863_281
 C_RATE = 184_172_677
 NUM_CHANNELS = 24
@@ -46,6 +48,14 @@ def time_reached(a, b):
 
 def settle(decim):
     return 20 * decim
+
+
+def guard_rows(decim):
+    """Guard rows of the search at a decimation ratio, from 10 to 36."""
+    for rows in range(10, 36):
+        if 4500 <= (2 * rows - 1) * decim:
+            return rows
+    return 36
 
 
 def carrier_const(fc):
@@ -109,6 +119,7 @@ class Channel:
         self.hits = 0
         self.win_handoff = 0
         self.win_retuned = 0
+        self.win_unsettled = 0
         self.h_toa = 0
         self.h_freq = 0
         self.h_rate = 0
@@ -164,8 +175,8 @@ class Bank:
         self.k = carrier_const(fc)
 
     # Next window of a running channel, from a propagation input
-    def _next_window(self, c, cfg, toa, freq, rate, jerk, step, epoch, lock_final,
-                     generation, seq, pending_after, misses):
+    def _next_window(self, c, cfg, toa, freq, rate, jerk, step, first_epoch, lock_final,
+                     generation, seq, pending_after, misses, epoch_step=0):
         out = []
         passes = 0
         took = False
@@ -175,9 +186,14 @@ class Bank:
             if passes > 0 and pending_after and ch.h_seq == seq:
                 toa, freq, rate, jerk, step = ch.h_toa, ch.h_freq, ch.h_rate, 0, 0
                 lock_final, pending_after, took = PULL_IN, False, True
+            epoch = mask(first_epoch + epoch_step * passes, 48)
             t2, f2, w2, j2 = propagate(toa, freq, rate, jerk, step, cfg.period, self.k)
             start, tn = place(t2, cfg.decim, cfg.offsets)
-            reached = time_reached(start, mask(epoch + settle(cfg.decim), 48))
+
+            # An offered window must settle by the start of its snapshot
+            offered = lock_final == ACQUIRING and not pending_after
+            guard = guard_rows(cfg.decim) * cfg.decim if offered else 0
+            reached = time_reached(mask(start - guard, 48), mask(epoch + settle(cfg.decim), 48))
             if reached or passes == MAX_PASSES:
                 break
             out.append(("rec", 0, unsettled_record(c, cfg, t2, f2, w2, seq, lock_final, misses)))
@@ -202,6 +218,7 @@ class Bank:
                                         centre_rate=mask(w2, 32))))
         ch.toa, ch.freq, ch.rate, ch.jerk = t2, f2, w2, j2
         ch.seq = seq
+        ch.win_unsettled = int(not reached)
         self.late_handoff = took
         return out, window
 
@@ -213,7 +230,7 @@ class Bank:
         lock = PULL_IN if cfg.warm else ACQUIRING
         out, window = self._next_window(
             c, cfg, cfg.start << 6, wrap(cfg.centre_freq << 16, 48), cfg.centre_rate, 0, 0,
-            mask(now + LEAD, 48), lock, ch.generation, 0, False, 0)
+            mask(now + LEAD, 48), lock, ch.generation, 0, False, 0, LEAD_STEP)
         ch.running = True
         ch.lock = lock
         ch.pending = False
@@ -240,6 +257,8 @@ class Bank:
         ch = self.ch[c]
         assert ch.outstanding
         out = []
+        if ch.win_unsettled and res["status"] in (CORR_OK, CORR_EDGE):
+            res = dict(res, status=CORR_UNSETTLED)
         ok = res["status"] == CORR_OK and res["cn0"] >= cfg.lock_threshold
         running = ch.running
         acquiring = ch.lock == ACQUIRING
@@ -371,7 +390,7 @@ class Bank:
                 count = mask(count + 1, 32)
             if beyond and time_reached(start, limit):
                 break
-            if passes == MAX_PASSES:
+            if passes == HANDOFF_PASSES - 1:
                 return nack
             passes += 1
         ch.h_toa, ch.h_freq, ch.h_rate, ch.h_seq = toa, freq, rate, count
