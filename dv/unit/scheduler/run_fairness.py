@@ -22,18 +22,21 @@ BUSY = re.compile(r"saturation: window (\d+) engine busy (\d+) of (\d+) cycles")
 TRACKING = re.compile(r"saturation: window (\d+) worst tracking finish (\d+) cycles")
 
 
-def run(sim, out, build, weights, windows, seed):
+def run(sim, out, build, weights, windows, seed, report_only):
     name = f"{build}_{weights.replace(':', '_')}"
     log = out / f"fairness_{name}.log"
-    command = shlex.split(sim) + ["-f", FILE_LIST, "--top", TOP, "--seed", str(seed)]
-    command += BUILD_PARAMS[build]
-    command += ["+TEST=fairness", f"+WEIGHTS={weights}", f"+WINDOWS={windows}"]
-    print(f"fairness: build {build}, weights {weights}, {windows} windows, log {log}",
-          flush=True)
-    with open(log, "w") as handle:
-        result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
-    text = log.read_text()
-    passed = result.returncode == 0 and "ctr_sched_tb: PASS" in text
+    returncode = None
+    if not report_only:
+        command = shlex.split(sim) + ["-f", FILE_LIST, "--top", TOP, "--seed", str(seed)]
+        command += BUILD_PARAMS[build]
+        command += ["+TEST=fairness", f"+WEIGHTS={weights}", f"+WINDOWS={windows}"]
+        print(f"fairness: build {build}, weights {weights}, {windows} windows, log {log}",
+              flush=True)
+        with open(log, "w") as handle:
+            returncode = subprocess.run(command, cwd=ROOT, stdout=handle,
+                                        stderr=subprocess.STDOUT, check=False).returncode
+    text = log.read_text() if log.exists() else ""
+    passed = returncode in (0, None) and "ctr_sched_tb: PASS" in text
     shares = [m.groups() for m in SHARE.finditer(text)]
     busy = {int(m.group(1)): int(m.group(2)) / int(m.group(3)) for m in BUSY.finditer(text)}
     finishes = {int(m.group(1)): int(m.group(2)) for m in TRACKING.finditer(text)}
@@ -44,22 +47,32 @@ def run(sim, out, build, weights, windows, seed):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--sim", required=True, help="simulator command")
+    parser.add_argument("--sim", default="", help="simulator command")
     parser.add_argument("--out", required=True, help="folder for logs and the summary")
     parser.add_argument("--windows", type=int, default=2, help="100 ms windows per weight set")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=2, help="simulations run at once")
     parser.add_argument("--builds", nargs="+", default=list(BUILD_PARAMS),
                         choices=list(BUILD_PARAMS))
+    parser.add_argument("--by-weights", action="store_true",
+                        help="run both builds of a weight set before the next weight set")
+    parser.add_argument("--report-only", action="store_true",
+                        help="summarize the logs already in --out and run nothing")
     parser.add_argument("weights", nargs="+", help="weight sets such as 1:2:3:4")
     args = parser.parse_args()
+    if not args.sim and not args.report_only:
+        parser.error("--sim is needed unless --report-only is given")
 
     out = pathlib.Path(args.out).resolve()
     out.mkdir(parents=True, exist_ok=True)
-    runs = [(build, weights) for build in args.builds for weights in args.weights]
+    if args.by_weights:
+        runs = [(build, weights) for weights in args.weights for build in args.builds]
+    else:
+        runs = [(build, weights) for build in args.builds for weights in args.weights]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(
-            lambda r: run(args.sim, out, r[0], r[1], args.windows, args.seed), runs))
+            lambda r: run(args.sim, out, r[0], r[1], args.windows, args.seed, args.report_only),
+            runs))
 
     lines = ["build    weights    window  client  share    target   error    engine busy  "
              "worst tracking finish"]
@@ -75,8 +88,13 @@ def main():
                          f"{target:<8} {error:>6}%  {busy_text:>11}  {finish:>8}")
         lowest = min(busy.values()) if busy else None
         lowest_text = f"{100.0 * lowest:.2f}%" if lowest is not None else "missing"
+        worst = max((abs(float(error)) for *_, error in shares), default=None)
+        worst_text = f"{worst:.2f}%" if worst is not None else "missing"
+        latest = max(finishes.values(), default=None)
         lines.append(f"{build:<8} {weights:<10} {'PASS' if passed else 'FAIL'}, "
-                     f"lowest engine busy fraction {lowest_text}")
+                     f"{len(shares) // 4} of {args.windows} windows, worst share error "
+                     f"{worst_text}, lowest engine busy fraction {lowest_text}, worst tracking "
+                     f"finish " + (f"{latest} cycles" if latest is not None else "missing"))
     summary = "\n".join(lines)
     (out / "fairness.txt").write_text(summary + "\n")
     print(summary)
