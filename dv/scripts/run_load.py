@@ -45,6 +45,10 @@ def sliding_shares(text, weights, span_ms, step_ms):
     if not measured or not results:
         return None
     first, last = int(measured.group(1)), int(measured.group(2))
+
+    # A log cut off before the run's end holds every result up to its last listed one
+    if not T4.search(text):
+        last = min(last, max(sample for sample, _, _ in results))
     span, step = span_ms * SAMPLES_PER_MS, step_ms * SAMPLES_PER_MS
     targets = [w / sum(weights) for w in weights]
     worst = [0.0] * len(weights)
@@ -178,11 +182,24 @@ def summarize(label, text, returncode, rate, seconds, period):
         lines.append(f"  window {match.group(1)}: samples {match.group(2)} to {match.group(3)}, "
                      f"engine busy {match.group(4)}%")
     lines.append("  window  client  share    target   error")
+    weights = [int(w) for w in label.split(":")]
     shares = SHARE.findall(text)
     for window, client, _cycles, share, target, error in shares:
         lines.append(f"  {window:>6}  {client:>6}  {share:<8} {target:<8} {error:>6}%")
-    weights = [int(w) for w in label.split(":")]
     sliding = sliding_shares(text, weights, 100, 1)
+    if not T4.search(text):
+        lines.append("  the log ends before the run's end, so only the windows it covers count")
+        measured = MEASURED.search(text)
+        results = [(int(s), int(c), int(n)) for c, n, s in RESULT.findall(text)]
+        if measured and results:
+            first = int(measured.group(1))
+            inside = [r for r in results if r[0] >= first]
+            busy = [sum(n for _, c, n in inside if c == client) for client in range(len(weights))]
+            end = max(r[0] for r in results)
+            lines.append(f"  so far, samples {first} to {end} ({(end - first) / SAMPLES_PER_MS:.1f} ms): "
+                         + ", ".join(f"client {c} share {b / sum(busy):.4f} error "
+                                     f"{100 * (b / sum(busy) - w / sum(weights)) / (w / sum(weights)):.2f}%"
+                                     for c, (b, w) in enumerate(zip(busy, weights))))
     if sliding:
         count, worst, worst_start = sliding
         lines.append(f"  every 100 ms window in 1 ms steps ({count} windows): worst share error "
