@@ -9,7 +9,7 @@ localparam longint unsigned T4_LIMIT = 562_500;
 
 // Share and T4 figures gathered as the run goes
 real share_worst = 0.0;
-sample_time_t t4_seen[$];
+string t4_seen[$];
 int unsigned t4_scanned;
 int unsigned results_listed = 0;
 int unsigned t4_loaded = 0;
@@ -162,6 +162,7 @@ task automatic test_load();
         u_apb.write(chan_addr(c, channel, CHAN_CTRL), 32'h1);
         enabled_at[channel] = u_source.accepted;
         recycled[channel] = 1'b1;
+        $display("load: channel %0d restarted cold, first window at sample %0d", channel, first);
       end
     end
     if (u_source.accepted / 281_250 != last_note) begin
@@ -251,10 +252,12 @@ function automatic void load_list_results();
 endfunction
 
 // Time from the last burst's close to the engine result, for every capture
-// job. Searches repeat the last close of the job that filled their set.
+// job. Searches repeat the client and last close of the job that filled their
+// set, and two clients' channels can close in the same sample.
 function automatic void load_t4_scan(input longint unsigned measure_from,
                                      input longint unsigned measure_to);
   longint unsigned wait_samples;
+  string key;
   bit repeated;
   bit loaded;
 
@@ -262,12 +265,13 @@ function automatic void load_t4_scan(input longint unsigned measure_from,
     engine_result_seen_t seen;
     seen = engine_results[t4_scanned];
     t4_scanned++;
+    key = $sformatf("%0d/%0d", seen.result.job.client, seen.result.job.last_close);
     repeated = 1'b0;
     foreach (t4_seen[j]) begin
-      if (t4_seen[j] == seen.result.job.last_close) repeated = 1'b1;
+      if (t4_seen[j] == key) repeated = 1'b1;
     end
     if (repeated) continue;
-    t4_seen.push_back(seen.result.job.last_close);
+    t4_seen.push_back(key);
     wait_samples = seen.sample - longint'(seen.result.job.last_close);
     loaded = seen.sample >= measure_from && seen.sample < measure_to;
     $display("load: capture job of client %0d channel %0d, %0d bursts, %0d hypotheses, last close %0d, result %0d, T4 %.3f ms%s",
@@ -295,10 +299,19 @@ function automatic void load_records(input longint unsigned chan_start[NUM_CHANN
 
   foreach (count[n]) count[n] = 0;
   for (int c = 0; c < NUM_CLIENTS; c++) begin
+    int unsigned reasons[8];
+    foreach (reasons[r]) reasons[r] = 0;
     for (int k = 0; k < u_scoreboard.records[c].size(); k++) begin
       record = unpack_record(u_scoreboard.records[c][k]);
       if (record.channel < NUM_CHANNELS) count[record.channel]++;
+      reasons[record.miss_reason]++;
     end
+
+    // Show every miss reason, so that a late or lost measurement is visible
+    $display("load: client %0d records %0d, measured %0d, acquiring %0d, low C/N0 %0d, edge %0d, aborted %0d, not settled %0d, other %0d",
+             c, u_scoreboard.records[c].size(), reasons[MISS_NONE], reasons[MISS_ACQUIRING],
+             reasons[MISS_LOW_CN0], reasons[MISS_EDGE], reasons[MISS_ABORTED],
+             reasons[MISS_NOT_SETTLED], reasons[6] + reasons[7]);
     check(u_scoreboard.gaps[c] == 0, $sformatf(
           "client %0d rings miss %0d sequence numbers", c, u_scoreboard.gaps[c]));
   end
