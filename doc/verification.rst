@@ -342,8 +342,9 @@ so every window is measured and its grid stays on the programmed period. The
 first channel of each client starts cold with a retained set armed, and its
 first four-burst, 17-hypothesis job fills the set. From then on every client
 keeps eight searches of its set queued, which saturates the engine, and one
-channel per client in turn is taken back to a cold start every 20 ms, so
-capture jobs meet the searches. The run takes one simulation per weight set
+of the first five channels of each client in turn is taken back to a cold
+start every 20 ms, so capture jobs meet the searches. The last channel of
+each client is never restarted. The run takes one simulation per weight set
 (``LOAD_WEIGHTS``, 1:1:1:1 and 1:2:3:4 by default) in parallel.
 
 .. list-table::
@@ -356,18 +357,37 @@ capture jobs meet the searches. The run takes one simulation per weight set
      - The ``cycles`` of every engine result of the client, over all
        results, in each window of ``LOAD_WINDOW_SAMPLES`` input samples
        (2,812,500, 100 ms), against the client's weight over the sum of the
-       weights. The error must stay within 5% of the target.
+       weights. The error must stay within 5% of the target. A job counts in
+       the window in which its result is taken. The summary repeats this for
+       every 100 ms window in 1 ms steps, and checks that no two results are
+       closer together than the later one's ``cycles``, so the reported
+       cycles are engine time.
    * - Records
-     - No drop and no sequence gap in any ring, and every channel that was
-       never restarted has one record for every window that closed.
+     - No drop and no sequence gap in any ring. Every channel that was never
+       restarted has one record for every window that closed. A restarted
+       channel is checked by its sequence numbers alone, so a record lost
+       at the end of one of its enable periods is not seen. The records of
+       each client are counted by miss reason.
    * - T4
      - For every capture job, from the ``last_close`` of the job to its
-       engine result. A search reuses the last close of the job that filled
-       its set, so it is not counted. The target is 20 ms.
+       engine result. A search repeats the client and last close of the job
+       that filled its set, so it is not counted. The target is 20 ms. The
+       log names the first window of every restart, and the summary gives
+       the offset of each capture job's last close on that grid, which must
+       be one value.
 
 ``build/load/load.txt`` holds the figures of each weight set and the
 simulated cycles per second. A run with a shorter window than 100 ms says
-so in its log and summary. A 100 ms window is 45 million cycles, which the
+so in its log and summary. The summary can be made again from the logs
+without running anything, for example after the parser has changed:
+
+.. code-block:: sh
+
+   python3 dv/scripts/run_load.py --report-only --out build/load \
+     --console build/load.out 1:1:1:1 1:2:3:4
+
+``--console`` names a saved copy of the run's console output, from which
+the speed is taken. A 100 ms window is 45 million cycles, which the
 simulator can take hours to run, so ``make load-verilator`` builds the same
 testbench with Verilator on ``LOAD_THREADS`` threads (3 by default) and runs
 the weight sets one after the other. ``tools/README.rst`` gives the speed of
