@@ -73,7 +73,7 @@ task automatic test_load();
   foreach (weights[c]) weight_sum += weights[c];
   $display("load: weights %s, %0d windows of %0d samples (%0d cycles), period %0d samples", weight_text,
            windows, window_samples, window_samples * CYCLES_PER_SAMPLE, period);
-  if (window_samples != LOAD_WINDOW_DEFAULT) begin
+  if (window_samples < LOAD_WINDOW_DEFAULT) begin
     $display("load: SHORTENED windows of %0d samples, %0.2f ms each, not the 100 ms of the target",
              window_samples, real'(window_samples) / 28_125.0);
   end
