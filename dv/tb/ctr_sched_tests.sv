@@ -540,31 +540,146 @@ task automatic test_sched_set_fences();
   u_source.stop();
 endtask
 
-// Ranges of FORMAT offsets and PERIOD
+// Write a channel register at the edges of a field's range
+task automatic channel_edges(input apb_addr_t offset, input apb_data_t accepted[$],
+                             input apb_data_t refused[$]);
+  apb_addr_t addr;
+  addr = chan_addr(0, 9, offset);
+  foreach (accepted[k]) begin
+    u_apb.write(addr, accepted[k]);
+    u_apb.read_expect(addr, accepted[k]);
+  end
+  foreach (refused[k]) begin
+    u_apb.write_error(addr, refused[k]);
+    u_apb.read_expect(addr, accepted[$]);
+  end
+endtask
+
+// Same for a management register, whose ranges cover the whole word
+task automatic mgmt_edges(input apb_addr_t addr, input apb_data_t accepted[$],
+                          input apb_data_t refused[$]);
+  foreach (accepted[k]) begin
+    u_apb.write(addr, accepted[k], PROT_PRIV);
+    u_apb.read_expect(addr, accepted[k], '1, PROT_PRIV);
+  end
+  foreach (refused[k]) begin
+    u_apb.write_error(addr, refused[k], PROT_PRIV);
+    u_apb.read_expect(addr, accepted[$], '1, PROT_PRIV);
+  end
+endtask
+
+// Both edges of every ranged field
 task automatic test_regs_limits();
-  note("offsets from MIN_OFFSETS up");
-  u_apb.write_error(chan_addr(0, 9, CHAN_FORMAT), format_word(32, 64, MIN_OFFSETS - 1));
-  u_apb.write(chan_addr(0, 9, CHAN_FORMAT), format_word(32, 64, MIN_OFFSETS));
-  u_apb.read_expect(chan_addr(0, 9, CHAN_FORMAT), format_word(32, 64, MIN_OFFSETS));
-  u_apb.write_error(chan_addr(0, 9, CHAN_FORMAT), format_word(32, 64, 1));
-  u_apb.read_expect(chan_addr(0, 9, CHAN_FORMAT), format_word(32, 64, MIN_OFFSETS));
+  apb_data_t accepted[$];
+  apb_data_t refused[$];
 
-  note("period from PERIOD_MIN up");
-  u_apb.write_error(chan_addr(0, 9, CHAN_PERIOD), PERIOD_MIN - 1);
-  u_apb.write_error(chan_addr(0, 9, CHAN_PERIOD), 32'd0);
-  u_apb.read_expect(chan_addr(0, 9, CHAN_PERIOD), CHAN_RESET[CHAN_PERIOD/4]);
-  u_apb.write(chan_addr(0, 9, CHAN_PERIOD), PERIOD_MIN);
-  u_apb.read_expect(chan_addr(0, 9, CHAN_PERIOD), PERIOD_MIN);
-  u_apb.write(chan_addr(0, 9, CHAN_PERIOD), 32'hFFFF_FFFF);
-  u_apb.read_expect(chan_addr(0, 9, CHAN_PERIOD), 32'hFFFF_FFFF);
+  note("FORMAT preamble length, decimation and offsets");
+  accepted = '{
+      format_word(REG_PREAMBLE_LEN_MAX, REG_DECIM_MAX, REG_OFFSETS_MAX),
+      format_word(REG_PREAMBLE_LEN_MIN, REG_DECIM_MIN, REG_OFFSETS_MIN)
+  };
+  refused = '{
+      format_word(REG_PREAMBLE_LEN_MIN - 1, REG_DECIM_MIN, REG_OFFSETS_MIN),
+      format_word(REG_PREAMBLE_LEN_MAX + 1, REG_DECIM_MIN, REG_OFFSETS_MIN),
+      format_word(REG_PREAMBLE_LEN_MIN, REG_DECIM_MIN - 1, REG_OFFSETS_MIN),
+      format_word(REG_PREAMBLE_LEN_MIN, REG_DECIM_MAX + 1, REG_OFFSETS_MIN),
+      format_word(REG_PREAMBLE_LEN_MIN, REG_DECIM_MIN, REG_OFFSETS_MIN - 1),
+      format_word(REG_PREAMBLE_LEN_MIN, REG_DECIM_MIN, REG_OFFSETS_MAX + 1),
+      format_word(REG_PREAMBLE_LEN_MIN, REG_DECIM_MIN, 1)
+  };
+  channel_edges(CHAN_FORMAT, accepted, refused);
 
-  note("rate gain shift, jerk gain and jerk shift");
-  u_apb.write(chan_addr(0, 9, CHAN_GAIN_RATE), 32'h0007_1234);
-  u_apb.read_expect(chan_addr(0, 9, CHAN_GAIN_RATE), 32'h0007_1234);
-  u_apb.write(chan_addr(0, 9, CHAN_GAIN_RATE), 32'hFFF8_4321);
-  u_apb.read_expect(chan_addr(0, 9, CHAN_GAIN_RATE), 32'hFFF8_4321);
-  u_apb.write(chan_addr(0, 9, CHAN_GAIN_RATE), 32'h8353_3A5E);
-  u_apb.read_expect(chan_addr(0, 9, CHAN_GAIN_RATE), 32'h8353_3A5E);
+  note("PERIOD from PERIOD_MIN to PERIOD_MAX");
+  accepted = '{REG_PERIOD_MAX, REG_PERIOD_MIN};
+  refused = '{REG_PERIOD_MIN - 1, 32'd0, REG_PERIOD_MAX + 1, 32'hFFFF_FFFF, 32'h8000_8000};
+  channel_edges(CHAN_PERIOD, accepted, refused);
+
+  note("ACQ bursts, hypotheses, peaks verified, guard and reference cells");
+  accepted = '{
+      acq_word(COMBINE_EN ? REG_BURSTS_MAX : 1, REG_HYPOTHESES_MAX, REG_VERIFY_MAX, REG_GUARD_CELLS_MAX,
+               REG_REF_LOG2_MAX),
+      acq_word(1, 1, 0, 0, 0)
+  };
+  refused = '{
+      acq_word(0, 1, 0, 0, 0),
+      acq_word(REG_BURSTS_MAX + 1, 1, 0, 0, 0),
+      acq_word(1, 0, 0, 0, 0),
+      acq_word(1, REG_HYPOTHESES_MAX + 1, 0, 0, 0),
+      acq_word(1, 1, REG_VERIFY_MAX + 1, 0, 0),
+      acq_word(1, 1, 0, 0, REG_REF_LOG2_MAX + 1)
+  };
+  if (!COMBINE_EN) refused.push_back(acq_word(2, 1, 0, 0, 0));
+  channel_edges(CHAN_ACQ, accepted, refused);
+
+  // A count of 16 misses does not fit the field, so only the low edge is refused
+  note("LOCK misses");
+  accepted = '{lock_word(32'hFFFF, REG_MISSES_MAX), lock_word(32'h0, 1)};
+  refused = '{lock_word(32'h2800, 0)};
+  channel_edges(CHAN_LOCK, accepted, refused);
+
+  note("rate gain shift, jerk gain and jerk shift take every value");
+  accepted = '{32'h0007_1234, 32'hFFF8_4321, 32'h8353_3A5E};
+  refused.delete();
+  channel_edges(CHAN_GAIN_RATE, accepted, refused);
+
+  note("CARRIER_FREQ and WEIGHT");
+  accepted = '{CARRIER_FREQ_MAX, CARRIER_FREQ_MIN};
+  refused = '{CARRIER_FREQ_MIN - 1, CARRIER_FREQ_MAX + 1, 32'h0};
+  mgmt_edges(MGMT_CARRIER_FREQ, accepted, refused);
+  u_apb.write(MGMT_CARRIER_FREQ, CARRIER_FREQ_RESET, PROT_PRIV);
+  accepted = '{REG_WEIGHT_MAX, 32'd1};
+  refused = '{32'd0, REG_WEIGHT_MAX + 1, 32'h0000_0101, 32'h8000_0001};
+  mgmt_edges(weight_addr(2), accepted, refused);
+
+  note("BUF_QUOTA and SLOT_QUOTA of one client holding the whole pool");
+  for (int c = 1; c < NUM_CLIENTS; c++) begin
+    u_apb.write(buf_quota_addr(c), 32'd0, PROT_PRIV);
+    u_apb.write(slot_quota_addr(c), 32'd0, PROT_PRIV);
+  end
+  if (COMBINE_EN) begin
+    accepted = '{REG_BUF_QUOTA_TOTAL, 32'd0, REG_BUF_QUOTA_COMBINE_MIN};
+    refused = '{REG_BUF_QUOTA_TOTAL + 1, REG_BUF_QUOTA_COMBINE_MIN - 1, 32'd1, 32'h0001_0004};
+  end else begin
+    accepted = '{REG_BUF_QUOTA_TOTAL, 32'd0, 32'd1};
+    refused = '{REG_BUF_QUOTA_TOTAL + 1, 32'h0001_0001};
+  end
+  mgmt_edges(buf_quota_addr(0), accepted, refused);
+  accepted = '{REG_SLOT_QUOTA_TOTAL, 32'd0};
+  refused = '{REG_SLOT_QUOTA_TOTAL + 1, 32'h0001_0000};
+  mgmt_edges(slot_quota_addr(0), accepted, refused);
+  u_apb.write(buf_quota_addr(0), 32'd16, PROT_PRIV);
+  u_apb.write(slot_quota_addr(0), 32'd2, PROT_PRIV);
+  for (int c = 1; c < NUM_CLIENTS; c++) begin
+    u_apb.write(buf_quota_addr(c), 32'd16, PROT_PRIV);
+    u_apb.write(slot_quota_addr(c), 32'd2, PROT_PRIV);
+  end
+
+  note("RING_SIZE and IRQ_THRESHOLD of an idle ring");
+  accepted = '{REG_RING_LOG2_MAX, REG_RING_LOG2_MIN};
+  refused = '{REG_RING_LOG2_MIN - 1, REG_RING_LOG2_MAX + 1, 32'h0000_0024, 32'h0100_0004};
+  mgmt_edges(ring_size_addr(1), accepted, refused);
+  u_apb.write_error(client_addr(1, CLIENT_IRQ_THRESHOLD), 32'd0);
+  u_apb.write_error(client_addr(1, CLIENT_IRQ_THRESHOLD), 32'd17);
+  u_apb.write(client_addr(1, CLIENT_IRQ_THRESHOLD), 32'd16);
+  u_apb.read_expect(client_addr(1, CLIENT_IRQ_THRESHOLD), 32'd16);
+  u_apb.write(ring_size_addr(1), REG_RING_LOG2_MAX, PROT_PRIV);
+  u_apb.write_error(client_addr(1, CLIENT_IRQ_THRESHOLD), 32'd65537);
+  u_apb.write(client_addr(1, CLIENT_IRQ_THRESHOLD), 32'd65536);
+  u_apb.read_expect(client_addr(1, CLIENT_IRQ_THRESHOLD), 32'd65536);
+
+  note("a smaller ring clamps the threshold, a larger one leaves it");
+  u_apb.write(ring_size_addr(1), 32'd5, PROT_PRIV);
+  u_apb.read_expect(client_addr(1, CLIENT_IRQ_THRESHOLD), 32'd32);
+  u_apb.write(client_addr(1, CLIENT_IRQ_THRESHOLD), 32'd20);
+  u_apb.write(ring_size_addr(1), 32'd6, PROT_PRIV);
+  u_apb.read_expect(client_addr(1, CLIENT_IRQ_THRESHOLD), 32'd20);
+  u_apb.write(ring_size_addr(1), REG_RING_LOG2_MIN, PROT_PRIV);
+  u_apb.read_expect(client_addr(1, CLIENT_IRQ_THRESHOLD), 32'd16);
+
+  note("OWNER ignores the bits above the client");
+  u_apb.write(owner_addr(9), 32'hFFFF_FFFD, PROT_PRIV);
+  u_apb.read_expect(owner_addr(9), 32'd1, '1, PROT_PRIV);
+  u_apb.write(owner_addr(9), 32'd0, PROT_PRIV);
 endtask
 
 // Tests of the other included files

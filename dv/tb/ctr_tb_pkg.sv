@@ -27,6 +27,28 @@ package ctr_tb_pkg;
   localparam int unsigned CARRIER_FREQ_MIN = 32'd1_500_000_000;
   localparam int unsigned CARRIER_FREQ_MAX = 32'd1_700_000_000;
 
+  // Write rules of the register map
+  localparam int unsigned REG_WEIGHT_MAX = 8;
+  localparam int unsigned REG_BUF_QUOTA_TOTAL = 64;
+  localparam int unsigned REG_BUF_QUOTA_COMBINE_MIN = 4;
+  localparam int unsigned REG_SLOT_QUOTA_TOTAL = 8;
+  localparam int unsigned REG_RING_LOG2_MIN = 4;
+  localparam int unsigned REG_RING_LOG2_MAX = 16;
+  localparam int unsigned REG_PREAMBLE_LEN_MIN = 32;
+  localparam int unsigned REG_PREAMBLE_LEN_MAX = 64;
+  localparam int unsigned REG_DECIM_MIN = 64;
+  localparam int unsigned REG_DECIM_MAX = 256;
+  localparam int unsigned REG_OFFSETS_MIN = 10;
+  localparam int unsigned REG_OFFSETS_MAX = 64;
+  localparam int unsigned REG_PERIOD_MIN = 32_768;
+  localparam int unsigned REG_PERIOD_MAX = 28_125_000;
+  localparam int unsigned REG_BURSTS_MAX = 4;
+  localparam int unsigned REG_HYPOTHESES_MAX = 17;
+  localparam int unsigned REG_VERIFY_MAX = 4;
+  localparam int unsigned REG_GUARD_CELLS_MAX = 7;
+  localparam int unsigned REG_REF_LOG2_MAX = 6;
+  localparam int unsigned REG_MISSES_MAX = 15;
+
   // Management interrupt bits
   localparam int unsigned MGMT_IRQ_PPS = 0;
   localparam int unsigned MGMT_IRQ_HELD_OFF = 1;
@@ -207,6 +229,19 @@ package ctr_tb_pkg;
   engine_result_seen_t engine_results [$];
   longint unsigned     sample_now = 0;
   bit                  probe_bound = 1'b0;
+
+  // NCO updates and hand-off handshakes seen by the tracking bank probe, in
+  // the probe's own cycle count
+  typedef struct {
+    nco_update_t     update;
+    sample_time_t    now;
+    longint unsigned cycle;
+  } nco_update_seen_t;
+
+  nco_update_seen_t nco_updates    [$];
+  longint unsigned  handoffs_taken [$];
+  longint unsigned  handoff_acks   [$];
+  bit               track_probe_bound = 1'b0;
 
   // Retained-set command words
   localparam int unsigned SET_OP_RETAIN = 1;

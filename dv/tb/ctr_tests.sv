@@ -162,6 +162,7 @@ task automatic test_regs_reset();
     u_apb.read_expect(client_addr(c, CLIENT_IRQ_TIMEOUT), 32'h0);
     u_apb.read_expect(client_addr(c, DROP_COUNT), 32'h0);
     u_apb.read_expect(client_addr(c, ERROR_COUNT), 32'h0);
+    u_apb.read_expect(client_addr(c, OFFER_SKIPS), 32'h0);
     u_apb.read_expect(client_addr(c, ACQ_STATUS), 32'h0);
     u_apb.read_expect(client_addr(c, ACQ_HANDOFF_SEQ), 32'h0);
     for (int k = 0; k < MAX_PEAKS; k++) begin
@@ -304,6 +305,7 @@ task automatic test_regs_access();
       RING_STATUS,
       DROP_COUNT,
       ERROR_COUNT,
+      OFFER_SKIPS,
       ACQ_STATUS,
       ACQ_HANDOFF_SEQ,
       PEAK_POS,
@@ -319,6 +321,7 @@ task automatic test_regs_access();
   u_apb.read_expect(MGMT_ID, BLOCK_ID, '1, PROT_PRIV);
   u_apb.read_expect(MGMT_FEATURES, features_word(COMBINE_EN, CARRIER_PHASE_EN), '1, PROT_PRIV);
   u_apb.read_expect(client_addr(1, RING_HEAD), 32'h0);
+  u_apb.read_expect(client_addr(1, OFFER_SKIPS), 32'h0);
 
   note("values out of range");
   u_apb.write_error(MGMT_CARRIER_FREQ, CARRIER_FREQ_MIN - 1, PROT_PRIV);
