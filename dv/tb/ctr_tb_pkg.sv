@@ -240,8 +240,13 @@ package ctr_tb_pkg;
 
   nco_update_seen_t nco_updates    [$];
   longint unsigned  handoffs_taken [$];
+  sample_time_t     handoff_times  [$];
   longint unsigned  handoff_acks   [$];
   bit               track_probe_bound = 1'b0;
+
+  // Input sample count of every snapshot capture sent by the scheduler
+  longint unsigned  snapshot_updates [$];
+  bit               sched_probe_bound = 1'b0;
 
   // Retained-set command words
   localparam int unsigned SET_OP_RETAIN = 1;
