@@ -251,9 +251,16 @@ the same input sample.
        every ring holds its records in channel order.
      - The specification's stall bound
    * - ``regs_limits``
-     - ``FORMAT`` refuses fewer than ``MIN_OFFSETS`` offsets, ``PERIOD``
-       refuses values below ``PERIOD_MIN``, and ``GAIN_RATE`` keeps its
-       rate shift, jerk shift and jerk gain fields.
+     - Every field with a write rule (``FORMAT``, ``PERIOD``, ``ACQ``,
+       ``LOCK``, ``CARRIER_FREQ``, ``WEIGHT``, ``BUF_QUOTA``, ``SLOT_QUOTA``,
+       ``RING_SIZE`` and ``IRQ_THRESHOLD``) is written at both ends of its
+       range and one step outside each, and a refused write leaves the
+       register as it was. ``PERIOD`` runs from ``PERIOD_MIN`` to
+       ``PERIOD_MAX``, and values with bits above a management field are
+       refused. A smaller ring clamps ``IRQ_THRESHOLD`` to its size, a
+       larger one leaves it, ``GAIN_RATE`` keeps every value of its fields,
+       and ``OWNER`` ignores the bits above the client. A miss count of 16
+       does not fit the ``LOCK`` field, so only its lower end is refused.
      - Register ranges
    * - ``sched_cold_quota``
      - Six cold channels of one client with four-burst jobs share a 16-buffer
@@ -307,15 +314,36 @@ the same input sample.
        then runs for 2,048 samples before any channel starts.
      - Sample time wrap
    * - ``offer_queue_overflow``
-     - All 24 channels start cold on client 0 with aligned windows, all eight
-       slots and a quota of 64 buffers, so every window brings 24 offers at
-       once and overflows the scheduler's eight-entry offer queue (cover
-       point ``OfferQueueOverflow``). Every window still yields one acquiring
-       record on the period grid, in order and without a drop. In the
-       reduced build every channel completes a job within the six windows.
-       The count of skipped offers is not in the register map, so the test
-       cannot read it.
-     - Offer queue full
+     - All 24 channels start cold with aligned windows and one-burst jobs of
+       one hypothesis. Channels 0 to 19 belong to client 0, which has all
+       eight slots and a quota of 64 buffers, and channels 20 to 23 to client
+       1, which has neither, so every window brings 24 offers at once. Every
+       window still yields one acquiring record on the period grid, in order
+       and without a drop, and every channel of client 0 completes a job.
+       ``OFFER_SKIPS`` of client 1 equals its offers (one per window and one
+       for the window after the last record), clients 2 and 3 read 0, and
+       client 0 reads its offers less its snapshot captures, less at most
+       the offers that came while a job of the channel was between its close
+       and its result. The first eight channels collect their first windows,
+       and channels 8 to 19, which waited from their first offers with
+       *n* - 8 channels ahead, start collecting within the scheduler's
+       waiting bound. The offers and captures are counted by the probes
+       below.
+     - Offer queue and skipped offers, waiting channels
+   * - ``long_handoff_search``
+     - Channel 0 fills retained set 0 with a capture job, and the sample
+       counter is then moved on through ``CTR_SAMPLE_COUNT_PATH`` and
+       ``CTR_SAMPLE_INDEX_PATH``, which stands in for about 0.3 s of idle
+       stream. Channel 0 restarts cold without slots and with a lock
+       threshold of 0, and channels 1 to 23 track 64-offset windows that
+       close together with channel 0's. A search of the set is timed so that
+       its hand-off reaches the tracking bank just before window 2 closes,
+       about 255 periods after the set's peak. The bank must refuse it
+       (``ACQ_STATUS`` not found, ``ACQ_HANDOFF_SEQ`` 0, channel 0 stays
+       acquiring) and answer within 4,696 cycles, and every NCO update of
+       the bank must reach the channelizer before the frame of its epoch.
+       Every window yields one record in order.
+     - Hand-off search that holds the result stream (MR-5)
    * - ``irq_timeout``, ``irq_drop``, ``irq_bus_error``, ``irq_acq_result``,
        ``irq_lock_loss``, ``irq_pps``
      - Each cause sets its status bit with the enable off and leaves the line
@@ -328,10 +356,15 @@ the same input sample.
        write, one event per wait and none with an empty ring.
      - Status event and clear in one cycle, every interrupt cause
 
-Every top-level test compiles ``dv/tb/ctr_probe.f``. It binds ``ctr_acq_probe`` to every instance of
-``ctr_acq_engine`` and logs the jobs and results on the engine's job and
-result ports, which the acquisition chapter specifies, with the sample count
-at the handshake. The probe names no other signal of the design.
+Every top-level test compiles ``dv/tb/ctr_probe.f``, which binds three
+probes to ports that the unit chapters specify. ``ctr_acq_probe`` logs the
+jobs and results on the acquisition engine's job and result ports with the
+sample count at the handshake. ``ctr_track_probe`` logs every NCO update of
+the tracking bank (``update_valid_o``, ``update_o``) with the bank's present
+time (``now_i``), and the cycles of the hand-off handshake and its
+acknowledgement. ``ctr_sched_probe`` logs the sample count of every snapshot
+capture that the scheduler sends (``update_valid_o``). The probes name no
+other signal of the design.
 
 Load run
 --------
