@@ -16,11 +16,14 @@ BUILDS := default reduced
 PARAMS_default := COMBINE_EN=1 CARRIER_PHASE_EN=1
 PARAMS_reduced := COMBINE_EN=0 CARRIER_PHASE_EN=0
 
-TEST_LISTS := dv/tests/unit.txt dv/tests/tests.txt
+# CI runs every unit test and the top-level tests marked set=ci, and regress every
+# top-level test
+TEST_LISTS := dv/tests/unit.txt dv/tests/tests.txt:set=ci
+REGRESS_LISTS := dv/tests/tests.txt
 ONLY ?=
 
 .PHONY: gate-sim test-and-coverage
-.PHONY: all ci lint elab test test-model test-sim accuracy detection fairness load load-verilator mutants \
+.PHONY: all ci lint elab test test-model test-sim regress accuracy detection fairness load load-verilator mutants \
 	mutant-proofs coverage formal clean \
 	lint-format $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
@@ -81,11 +84,16 @@ test-model:
 	cd dv/model && $(PYTHON) -m pytest -q tests
 
 # RECORD=1 keeps this run's times in dv/tests/durations.txt
+RUN_TESTS = $(PYTHON) dv/scripts/run_tests.py --sim "$(SIM_RUN)" --cache "$(SIM_CACHE)" \
+  --random-state "$(SIM_RANDOM_STATE)" --jobs $(JOBS) --only "$(ONLY)" $(if $(RECORD),--record)
 test-sim:
-	@echo "test: simulations"
-	$(PYTHON) dv/scripts/run_tests.py --sim "$(SIM_RUN)" --cache "$(SIM_CACHE)" --out $(BUILD)/test \
-	  --random-state "$(SIM_RANDOM_STATE)" --jobs $(JOBS) --only "$(ONLY)" \
-	  $(if $(RECORD),--record) $(TEST_LISTS)
+	@echo "test: unit tests and the CI set of top-level tests"
+	$(RUN_TESTS) --out $(BUILD)/test $(TEST_LISTS)
+
+# Every top-level test on every build of its line, outside CI
+regress:
+	@echo "regress: every top-level test"
+	$(RUN_TESTS) --out $(BUILD)/regress $(REGRESS_LISTS)
 
 # Accuracy of the fixed-point path against the floating-point model (T2)
 ACCURACY_TRIALS ?= 200

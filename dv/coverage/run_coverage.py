@@ -18,7 +18,7 @@ from concurrent.futures import ThreadPoolExecutor
 
 sys.dont_write_bytecode = True
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "scripts"))
-from run_tests import BUILD_PARAMS, SUMMARY, read_durations, read_list  # noqa: E402 pylint: disable=wrong-import-position
+from run_tests import BUILD_PARAMS, SUMMARY, read_durations, select  # noqa: E402 pylint: disable=wrong-import-position
 import verilate  # noqa: E402 pylint: disable=wrong-import-position
 
 COMPILE_PREFIXES = ("+incdir+", "+define+", "-G", "-D")
@@ -547,16 +547,11 @@ def main():
     args = parser.parse_args()
     args.build_jobs = args.build_jobs or args.jobs
 
-    # Take a list whole, or as PATH:PATTERN only its tests whose names match
+    # Take a list whole, as PATH:set=NAME its tests of that set, or as PATH:PATTERN its tests
+    # whose names match
     tests = []
     for spec in args.lists:
-        path, _, pattern = spec.partition(":")
-        listed = read_list(path)
-        if pattern:
-            listed = [t for t in listed if re.search(pattern, t["name"])]
-            if not listed:
-                sys.exit(f"no test of {path} matches {pattern}")
-        tests += listed
+        tests += select(spec)
     if args.only:
         tests = [t for t in tests if re.search(args.only, t["name"])]
     if not tests:

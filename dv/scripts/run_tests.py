@@ -37,10 +37,21 @@ def read_list(path):
             prep = [x[5:] for x in extra if x.startswith("prep=")]
             timeout = [int(x[8:]) for x in extra if x.startswith("timeout=")]
             random_state = [x[7:] for x in extra if x.startswith("random=")]
-            args = [x for x in extra if not x.startswith(("prep=", "timeout=", "random="))]
+            marks = [x[4:] for x in extra if x.startswith("set=")]
+            args = [x for x in extra if not x.startswith(("prep=", "timeout=", "random=", "set="))]
             for build in builds.split(","):
                 if build not in BUILD_PARAMS:
                     sys.exit(f"{path}:{number}: unknown build {build}")
+            # Take set=NAME for every build of the line, set=NAME:BUILD for that build alone
+            sets = {build: set() for build in builds.split(",")}
+            for mark in marks:
+                set_name, _, only = mark.partition(":")
+                for build in only.split(",") if only else sets:
+                    if not set_name or build not in sets:
+                        sys.exit(f"{path}:{number}: set={mark} names no set or a build "
+                                 "the line does not run")
+                    sets[build].add(set_name)
+            for build in builds.split(","):
                 tests.append({
                     "name": f"{name}.{build}",
                     "build": build,
@@ -51,7 +62,22 @@ def read_list(path):
                     "args": args,
                     "timeout": timeout[0] if timeout else 900,
                     "random": random_state[0] if random_state else "",
+                    "sets": sets[build],
                 })
+    return tests
+
+
+def select(spec):
+    """Read PATH whole, PATH:set=NAME for the tests marked for that set, or PATH:PATTERN
+    for the tests whose names match."""
+    path, _, selector = spec.partition(":")
+    tests = read_list(path)
+    if selector.startswith("set="):
+        tests = [t for t in tests if selector[4:] in t["sets"]]
+    elif selector:
+        tests = [t for t in tests if re.search(selector, t["name"])]
+    if not tests:
+        sys.exit(f"no test of {path} is selected by {selector}")
     return tests
 
 
@@ -94,6 +120,27 @@ def longest_first(tests, durations):
 
 
 RANDOM_STATE = ""
+CPU_SECONDS = {}
+CPU_LOCK = threading.Lock()
+
+
+def run_counted(command, log, timeout, cwd=None):
+    """Run a command into the log; return its exit code, its CPU seconds and whether it
+    was stopped at the time-out."""
+    fired = threading.Event()
+    with subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, cwd=cwd) as process:
+
+        def stop():
+            fired.set()
+            process.kill()
+
+        timer = threading.Timer(timeout, stop)
+        timer.start()
+        # Wait through wait4, because its usage figures cover the simulator's own children
+        _, status, usage = os.wait4(process.pid, 0)
+        timer.cancel()
+        process.returncode = os.waitstatus_to_exitcode(status)
+    return process.returncode, usage.ru_utime + usage.ru_stime, fired.is_set()
 
 
 def image_key(test):
@@ -129,25 +176,28 @@ def run_one(test, sim, out_root, cwd=None, cache=""):
         command += [arg.replace("{out}", out) for arg in test["args"]]
         log.write("$ " + " ".join(command) + "\n")
         log.flush()
-        try:
-            result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                    timeout=test["timeout"], check=False, text=True, cwd=cwd)
-        except subprocess.TimeoutExpired:
+        position = log.tell()
+        code, cpu, expired = run_counted(command, log, test["timeout"], cwd)
+        with CPU_LOCK:
+            CPU_SECONDS[test["name"]] = cpu
+        if expired:
             log.write("wall-clock time-out\n")
             return test, False, "wall-clock time-out", time.time() - start
-        log.write(result.stdout)
+    with open(log_path, "rb") as log:
+        log.seek(position)
+        output = log.read().decode("utf-8", errors="replace")
     passed_count = failed_count = None
-    for line in result.stdout.splitlines():
+    for line in output.splitlines():
         match = SUMMARY.match(line)
         if match:
             passed_count, failed_count = int(match.group(1)), int(match.group(2))
-    if result.returncode != 0:
-        return test, False, f"simulator exit {result.returncode}", time.time() - start
+    if code != 0:
+        return test, False, f"simulator exit {code}", time.time() - start
     if passed_count is None:
         return test, False, "no summary line", time.time() - start
     if failed_count or not passed_count:
         return test, False, f"{passed_count} passed, {failed_count} failed", time.time() - start
-    return test, True, f"{passed_count} checks passed", time.time() - start
+    return test, True, f"{passed_count} checks passed, {cpu:.0f}s CPU", time.time() - start
 
 
 def run_all(tests, sim, out, jobs, cache, report):
@@ -267,7 +317,8 @@ DURATIONS = {}
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("lists", nargs="+")
+    parser.add_argument("lists", nargs="+",
+                        help="test lists, each PATH, PATH:set=NAME or PATH:PATTERN")
     parser.add_argument("--sim", required=True)
     parser.add_argument("--out", default="build/test")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
@@ -286,8 +337,8 @@ def main():
     RANDOM_STATE = args.random_state
 
     tests = []
-    for path in args.lists:
-        tests += read_list(path)
+    for spec in args.lists:
+        tests += select(spec)
     if args.only:
         tests = [t for t in tests if re.search(args.only, t["name"])]
     known = read_known(args.known)
@@ -323,6 +374,7 @@ def main():
             print(f"{progress} FAIL {name} {detail} {seconds:.0f}s, log "
                   f"{args.out}/{name}/sim.log", flush=True)
 
+    started = time.time()
     run_all(tests, args.sim, args.out, args.jobs, args.cache, report)
 
     # Keep the times of tests that ran to the end beside the logs, and in the recorded list if asked
@@ -333,6 +385,8 @@ def main():
         write_durations(args.durations, durations, "--record")
     slowest = sorted(measured.items(), key=lambda item: -item[1])[:10]
     print("longest tests: " + ", ".join(f"{name} {seconds:.0f}s" for name, seconds in slowest))
+    print(f"simulator CPU: {sum(CPU_SECONDS.values()):.0f}s over {len(CPU_SECONDS)} runs, "
+          f"wall: {time.time() - started:.0f}s on {args.jobs} jobs")
     print(f"known failures: {known_failed}")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
