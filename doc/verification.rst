@@ -61,15 +61,20 @@ Running a test
 --------------
 
 ``dv/tests/tests.txt`` lists every top-level test with its builds, seed, top
-module, file lists and plusargs. To run the tests whose name matches a
-pattern, on every build that the list gives them, type:
+module, file lists and plusargs, and marks the tests of the CI set (see
+below). To run the top-level tests whose name matches a pattern, on every
+build that the list gives them, type:
 
 .. code-block:: text
 
-   make test-sim ONLY=ring_full
+   make regress ONLY=ring_full
 
-Each run writes its log to ``build/test/NAME.BUILD/sim.log``. To run a test
-by hand, give the simulator the file list ``dv/tests/top.f``, the top
+Each run writes its log to ``build/regress/NAME.BUILD/sim.log``. ``make
+regress`` without ``ONLY`` runs every top-level test. ``make test-sim``
+runs what CI runs, every unit test of ``dv/tests/unit.txt`` and the CI set,
+and takes ``ONLY`` in the same way, with its logs in ``build/test``. Both
+print a line as each test ends, with its wall and CPU seconds, and end with
+the summary ``N passed, N failed``. To run a test by hand, give the simulator the file list ``dv/tests/top.f``, the top
 ``ctr_tb``, a seed, the parameters ``COMBINE_EN`` and ``CARRIER_PHASE_EN``
 when the build is not the default, and the plusargs below.
 ``tools/tools.mk`` holds the simulator command. ``dv/tests/top.f`` names
@@ -557,6 +562,92 @@ Every corner case of the requirements has a named top-level test.
      - ``ring_full``, ``case_ring_full``
 
 Each runs on both builds unless the table says otherwise.
+
+CI set
+------
+
+``make ci`` runs every unit test and the top-level tests that
+``dv/tests/tests.txt`` marks ``set=ci``. The mark ``set=ci`` takes every
+build of its line, and ``set=ci:reduced`` or ``set=ci:default`` takes that
+build alone. A line without the mark runs only in ``make regress``, which
+runs every top-level test on every build of its line.
+
+The set was chosen to fit ``.ci/run`` on two cores. It keeps at least one
+top-level test of each feature, error, reset and corner case of the
+requirements, and tests were left out of it for run time only. The ramp
+combine and the carrier phase are tested in the default build, and the
+other rows mostly in the reduced build, which simulates faster.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Requirement
+     - CI-set tests (build)
+   * - Sample stream input, held off by the design
+     - ``irq_set_clear`` (default), ``first_cycle`` (both)
+   * - Channelizer NCO, CIC and FIR
+     - Every model case below, whose records are compared bit for bit
+   * - Window memory and per-client quotas
+     - ``quota_owner`` (reduced), ``quota_in_use`` (default),
+       ``sched_cold_quota`` (reduced)
+   * - Acquisition engine, from matched filters to the peak list
+     - ``case_cold_acquisition`` (reduced), ``case_two_satellites_overlap``
+       (reduced)
+   * - Multi-burst ramp combine
+     - ``case_four_burst_acquisition`` (default), ``sched_capture_first``
+       (default)
+   * - Burst correlator timing, frequency and C/N0
+     - ``case_cold_acquisition``, ``case_lock_loss_reacquisition`` (reduced)
+   * - Carrier phase
+     - ``case_phase_continuity`` (default)
+   * - Tracking bank, next window, loss of lock and hand-back
+     - ``case_lock_loss_reacquisition``, ``warm_no_signal`` (reduced)
+   * - Scheduler fences and engine sharing
+     - ``sched_set_fences``, ``sched_moved_job`` (reduced),
+       ``sched_capture_first`` (default)
+   * - Measurement DMA rings, head and tail pointers
+     - ``warm_no_signal``, ``ring_full`` (reduced)
+   * - Register pages and interrupts
+     - ``regs_access``, ``irq_set_clear``, ``irq_pps`` (default),
+       ``irq_threshold`` (reduced)
+   * - Sample counter latched by PPS
+     - ``pps_latch``, ``sample_count_carry`` (default)
+   * - One record for every window, in window order
+     - ``warm_no_signal`` (reduced), and the scoreboard of every test
+   * - Client isolation of registers, quotas and DMA
+     - ``regs_access`` (default), ``sched_set_fences``, ``sched_moved_job``,
+       ``irq_threshold`` (reduced)
+   * - Error: bus error on one ring
+     - ``bus_error`` (reduced)
+   * - Error: refused register access and out-of-range values
+     - ``regs_access``, ``regs_limits`` (default), ``ring_idle``,
+       ``quota_owner`` (reduced)
+   * - Backpressure on the AXI write channel
+     - ``backpressure_seed2`` (reduced)
+   * - Reset: values of every register
+     - ``regs_reset`` (both)
+   * - Reset: in mid-traffic
+     - ``reset_traffic`` (reduced)
+   * - Reset: access in the first cycle after reset
+     - ``first_cycle`` (both)
+   * - Reset: random initial state
+     - ``regs_reset_random`` (default)
+   * - Corner: Doppler through zero at closest approach, at peak rate
+     - ``case_doppler_zero_crossing`` (reduced)
+   * - Corner: two satellites' bursts within one Doppler bin
+     - ``case_two_satellites_overlap`` (reduced)
+   * - Corner: a peak at the edge of the time window
+     - ``case_edge_peak`` (reduced)
+   * - Corner: a channel retuned while its window is open
+     - ``case_retune_open_window`` (reduced)
+   * - Corner: one ring full while the others run
+     - ``ring_full`` (reduced)
+
+No top-level test of the set loads acquisition until tracking could miss a
+window. The correlator's tracking-first reservation is proved by ``make
+formal`` and tested by the unit test ``sched_reserve``, and the engine
+shares are measured by ``make fairness`` outside CI.
 
 Lint
 ----
