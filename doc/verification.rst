@@ -584,7 +584,7 @@ other rows mostly in the reduced build, which simulates faster.
 
    * - Requirement
      - CI-set tests (build)
-   * - Sample stream input, held off by the design
+   * - Sample stream input and its hold-off
      - ``irq_set_clear`` (default), ``first_cycle`` (both)
    * - Channelizer NCO, CIC and FIR
      - Every model case below, whose records are compared bit for bit
@@ -592,17 +592,16 @@ other rows mostly in the reduced build, which simulates faster.
      - ``quota_owner`` (reduced), ``quota_in_use`` (default),
        ``sched_cold_quota`` (reduced)
    * - Acquisition engine, from matched filters to the peak list
-     - ``case_cold_acquisition`` (reduced), ``case_two_satellites_overlap``
-       (reduced)
+     - ``case_two_satellites_overlap`` (reduced)
    * - Multi-burst ramp combine
-     - ``case_four_burst_acquisition`` (default), ``sched_capture_first``
-       (default)
+     - ``sched_capture_first`` (default)
    * - Burst correlator timing, frequency and C/N0
-     - ``case_cold_acquisition``, ``case_lock_loss_reacquisition`` (reduced)
+     - ``case_two_satellites_overlap``, ``case_retune_open_window``
+       (reduced)
    * - Carrier phase
      - ``case_phase_continuity`` (default)
    * - Tracking bank, next window, loss of lock and hand-back
-     - ``case_lock_loss_reacquisition``, ``warm_no_signal`` (reduced)
+     - ``warm_no_signal``, ``case_two_satellites_overlap`` (reduced)
    * - Scheduler fences and engine sharing
      - ``sched_set_fences``, ``sched_moved_job`` (reduced),
        ``sched_capture_first`` (default)
@@ -643,6 +642,13 @@ other rows mostly in the reduced build, which simulates faster.
      - ``case_retune_open_window`` (reduced)
    * - Corner: one ring full while the others run
      - ``ring_full`` (reduced)
+
+The set runs the ramp combine at the top level only in
+``sched_capture_first``, which checks when the results come back but not the
+combined map. The unit tests ``acq_engine`` and ``acq_engine_random`` compare
+every combined cell with the model, and ``case_four_burst_acquisition`` and
+``case_combine_edge_rows`` check the combine against the model at the top
+level in ``make regress``.
 
 No top-level test of the set loads acquisition until tracking could miss a
 window. The correlator's tracking-first reservation is proved by ``make
