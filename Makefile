@@ -22,26 +22,35 @@ TEST_LISTS := dv/tests/unit.txt dv/tests/tests.txt:set=ci
 REGRESS_LISTS := dv/tests/tests.txt
 ONLY ?=
 
-.PHONY: gate-sim test-and-coverage
+.PHONY: gate-sim coverage-prebuild
 .PHONY: all ci lint elab test test-model test-sim regress accuracy detection fairness load load-verilator mutants \
 	mutant-proofs coverage formal clean \
 	lint-format $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
 
-# Run the short steps side by side, then each simulation step on every job,
-# the simulations beside the mutant proofs
+# Run the short steps side by side, then the simulations beside the mutant proofs,
+# then coverage beside the deliberate faults. The top-level coverage builds take
+# about 14 CPU minutes each, so they start beside the simulations at a lower
+# priority and take the cores that the simulations leave idle. Every stage runs
+# even after a failure, so that one run reports every step, and the run fails at
+# the end.
 FORMAL_JOBS ?= $(JOBS)
+CI_STAGES = "-j$(JOBS) lint elab test-model formal" \
+  "-j3 test-sim mutant-proofs coverage-prebuild" \
+  "-j2 coverage mutants"
 ci:
-	$(MAKE) --no-print-directory -j$(JOBS) lint elab test-model formal FORMAL_JOBS=4
-	$(MAKE) --no-print-directory -j2 test-and-coverage mutant-proofs
-	$(MAKE) --no-print-directory mutants
-
-# The mutant proofs take up to half an hour each on a loaded machine, so they
-# run beside both simulation steps rather than holding up the coverage
-test-and-coverage:
-	$(MAKE) --no-print-directory test-sim
-	$(MAKE) --no-print-directory coverage
+	@rm -f $(BUILD)/test/summary.txt; failed=0; start=$$(date +%s); \
+	for stage in $(CI_STAGES); do \
+	  begin=$$(date +%s); \
+	  echo "ci: make $$stage"; \
+	  $(MAKE) --no-print-directory -k $$stage || { echo "ci: FAILED make $$stage"; failed=1; }; \
+	  echo "ci: make $$stage took $$(( $$(date +%s) - begin )) s"; \
+	done; \
+	echo "ci: $$(( $$(date +%s) - start )) s in all, $$([ $$failed -eq 0 ] && echo passed || echo failed)"; \
+	echo "ci: simulations of make test-sim"; \
+	cat $(BUILD)/test/summary.txt || { echo "ci: no summary of make test-sim"; failed=1; }; \
+	exit $$failed
 
 # Verilator and slang on each build, Verible formatting of the RTL
 lint: $(addprefix lint-,$(BUILDS)) lint-format
@@ -173,6 +182,10 @@ coverage:
 	  --jobs $(JOBS) --build-jobs $(COVERAGE_BUILD_JOBS) --only "$(ONLY)" \
 	  $(if $(RECORD),--record) $(if $(BUILD_ONLY),--build-only) \
 	  $(foreach list,$(COVERAGE_LISTS),'$(list)')
+
+# The top-level coverage builds alone, at a lower priority, for make ci
+coverage-prebuild:
+	nice -n 10 $(MAKE) --no-print-directory coverage BUILD_ONLY=1 ONLY='$(COVERAGE_TOP)'
 
 # Proofs of the ring, reservation and buffer pool properties
 formal:

@@ -385,10 +385,16 @@ def main():
         write_durations(args.durations, durations, "--record")
     slowest = sorted(measured.items(), key=lambda item: -item[1])[:10]
     print("longest tests: " + ", ".join(f"{name} {seconds:.0f}s" for name, seconds in slowest))
-    print(f"simulator CPU: {sum(CPU_SECONDS.values()):.0f}s over {len(CPU_SECONDS)} runs, "
-          f"wall: {time.time() - started:.0f}s on {args.jobs} jobs")
-    print(f"known failures: {known_failed}")
-    print(f"{passed} passed, {failed} failed")
+    summary = [f"simulator CPU: {sum(CPU_SECONDS.values()):.0f}s over {len(CPU_SECONDS)} runs, "
+               f"wall: {time.time() - started:.0f}s on {args.jobs} jobs",
+               f"known failures: {known_failed}",
+               f"{passed} passed, {failed} failed"]
+    if unexpected:
+        summary.insert(0, "failed: " + " ".join(sorted(unexpected)))
+    # Keep the summary beside the logs, for make ci to repeat at its end
+    with open(os.path.join(args.out, "summary.txt"), "w", encoding="utf-8") as handle:
+        handle.write("\n".join(summary) + "\n")
+    print("\n".join(summary))
     return 1 if failed else 0
 
 
