@@ -34,18 +34,22 @@ all: lint elab test
 # about 14 CPU minutes each, so they start beside the simulations at a lower
 # priority and take the cores that the simulations leave idle. Every stage runs
 # even after a failure, so that one run reports every step, and the run fails at
-# the end.
+# the end. Each step prints its wall and CPU time.
 FORMAL_JOBS ?= $(JOBS)
-CI_STAGES = "-j$(JOBS) lint elab test-model formal" \
-  "-j3 test-sim mutant-proofs coverage-prebuild" \
-  "-j2 coverage mutants"
+CI_STAGES = "lint elab test-model formal" \
+  "test-sim mutant-proofs coverage-prebuild" \
+  "coverage mutants"
+CI_STEP = TIMEFORMAT="ci: $$0 took %0R s wall, %0U s user and %0S s system CPU"; \
+  time $$1 --no-print-directory -j$(JOBS) $$0 || { echo "ci: $$0 FAILED"; exit 1; }
 ci:
 	@rm -f $(BUILD)/test/summary.txt; failed=0; start=$$(date +%s); \
 	for stage in $(CI_STAGES); do \
-	  begin=$$(date +%s); \
-	  echo "ci: make $$stage"; \
-	  $(MAKE) --no-print-directory -k $$stage || { echo "ci: FAILED make $$stage"; failed=1; }; \
-	  echo "ci: make $$stage took $$(( $$(date +%s) - begin )) s"; \
+	  echo "ci: $$stage, side by side"; \
+	  pids=""; \
+	  for step in $$stage; do \
+	    bash -c '$(CI_STEP)' $$step "$(MAKE)" & pids="$$pids $$!"; \
+	  done; \
+	  for pid in $$pids; do wait $$pid || failed=1; done; \
 	done; \
 	echo "ci: $$(( $$(date +%s) - start )) s in all, $$([ $$failed -eq 0 ] && echo passed || echo failed)"; \
 	echo "ci: simulations of make test-sim"; \
