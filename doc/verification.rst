@@ -602,7 +602,7 @@ other rows mostly in the reduced build, which simulates faster.
      - ``case_phase_continuity`` (default)
    * - Tracking bank, next window, loss of lock and hand-back
      - ``warm_no_signal``, ``case_two_satellites_overlap`` (reduced)
-   * - Scheduler fences and engine sharing
+   * - Scheduler job order, fences and owner changes
      - ``sched_set_fences``, ``sched_moved_job`` (reduced),
        ``sched_capture_first`` (default)
    * - Measurement DMA rings, head and tail pointers
