@@ -16,29 +16,45 @@ BUILDS := default reduced
 PARAMS_default := COMBINE_EN=1 CARRIER_PHASE_EN=1
 PARAMS_reduced := COMBINE_EN=0 CARRIER_PHASE_EN=0
 
-TEST_LISTS := dv/tests/unit.txt dv/tests/tests.txt
+# CI runs every unit test and the top-level tests marked set=ci, and regress every
+# top-level test
+TEST_LISTS := dv/tests/unit.txt dv/tests/tests.txt:set=ci
+REGRESS_LISTS := dv/tests/tests.txt
 ONLY ?=
 
-.PHONY: gate-sim test-and-coverage
-.PHONY: all ci lint elab test test-model test-sim accuracy detection fairness load load-verilator mutants \
+.PHONY: gate-sim coverage-prebuild
+.PHONY: all ci lint elab test test-model test-sim regress accuracy detection fairness load load-verilator mutants \
 	mutant-proofs coverage formal clean \
 	lint-format $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
 
-# Run the short steps side by side, then each simulation step on every job,
-# the simulations beside the mutant proofs
+# Run the short steps side by side, then the simulations beside the mutant proofs,
+# then coverage beside the deliberate faults. The top-level coverage builds take
+# about 14 CPU minutes each, so they start beside the simulations at a lower
+# priority and take the cores that the simulations leave idle. Every stage runs
+# even after a failure, so that one run reports every step, and the run fails at
+# the end. Each step prints its wall and CPU time.
 FORMAL_JOBS ?= $(JOBS)
+CI_STAGES = "lint elab test-model formal" \
+  "test-sim mutant-proofs coverage-prebuild" \
+  "coverage mutants"
+CI_STEP = TIMEFORMAT="ci: $$0 took %0R s wall, %0U s user and %0S s system CPU"; \
+  time $$1 --no-print-directory -j$(JOBS) $$0 || { echo "ci: $$0 FAILED"; exit 1; }
 ci:
-	$(MAKE) --no-print-directory -j$(JOBS) lint elab test-model formal FORMAL_JOBS=4
-	$(MAKE) --no-print-directory -j2 test-and-coverage mutant-proofs
-	$(MAKE) --no-print-directory mutants
-
-# The mutant proofs take up to half an hour each on a loaded machine, so they
-# run beside both simulation steps rather than holding up the coverage
-test-and-coverage:
-	$(MAKE) --no-print-directory test-sim
-	$(MAKE) --no-print-directory coverage
+	@rm -f $(BUILD)/test/summary.txt; failed=0; start=$$(date +%s); \
+	for stage in $(CI_STAGES); do \
+	  echo "ci: $$stage, side by side"; \
+	  pids=""; \
+	  for step in $$stage; do \
+	    bash -c '$(CI_STEP)' $$step "$(MAKE)" & pids="$$pids $$!"; \
+	  done; \
+	  for pid in $$pids; do wait $$pid || failed=1; done; \
+	done; \
+	echo "ci: $$(( $$(date +%s) - start )) s in all, $$([ $$failed -eq 0 ] && echo passed || echo failed)"; \
+	echo "ci: simulations of make test-sim"; \
+	cat $(BUILD)/test/summary.txt || { echo "ci: no summary of make test-sim"; failed=1; }; \
+	exit $$failed
 
 # Verilator and slang on each build, Verible formatting of the RTL
 lint: $(addprefix lint-,$(BUILDS)) lint-format
@@ -81,11 +97,16 @@ test-model:
 	cd dv/model && $(PYTHON) -m pytest -q tests
 
 # RECORD=1 keeps this run's times in dv/tests/durations.txt
+RUN_TESTS = $(PYTHON) dv/scripts/run_tests.py --sim "$(SIM_RUN)" --cache "$(SIM_CACHE)" \
+  --random-state "$(SIM_RANDOM_STATE)" --jobs $(JOBS) --only "$(ONLY)" $(if $(RECORD),--record)
 test-sim:
-	@echo "test: simulations"
-	$(PYTHON) dv/scripts/run_tests.py --sim "$(SIM_RUN)" --cache "$(SIM_CACHE)" --out $(BUILD)/test \
-	  --random-state "$(SIM_RANDOM_STATE)" --jobs $(JOBS) --only "$(ONLY)" \
-	  $(if $(RECORD),--record) $(TEST_LISTS)
+	@echo "test: unit tests and the CI set of top-level tests"
+	$(RUN_TESTS) --out $(BUILD)/test $(TEST_LISTS)
+
+# Every top-level test on every build of its line, outside CI
+regress:
+	@echo "regress: every top-level test"
+	$(RUN_TESTS) --out $(BUILD)/regress $(REGRESS_LISTS)
 
 # Accuracy of the fixed-point path against the floating-point model (T2)
 ACCURACY_TRIALS ?= 200
@@ -165,6 +186,10 @@ coverage:
 	  --jobs $(JOBS) --build-jobs $(COVERAGE_BUILD_JOBS) --only "$(ONLY)" \
 	  $(if $(RECORD),--record) $(if $(BUILD_ONLY),--build-only) \
 	  $(foreach list,$(COVERAGE_LISTS),'$(list)')
+
+# The top-level coverage builds alone, at a lower priority, for make ci
+coverage-prebuild:
+	nice -n 10 $(MAKE) --no-print-directory coverage BUILD_ONLY=1 ONLY='$(COVERAGE_TOP)'
 
 # Proofs of the ring, reservation and buffer pool properties
 formal:
