@@ -54,10 +54,11 @@ module ctr_sched_capture
     output logic           [ NUM_CLIENTS-1:0][15:0] skips_o
 );
 
-  localparam int unsigned OFFER_DEPTH = 8;
+  localparam int unsigned OFFER_DEPTH = NUM_CHANNELS;
   localparam int unsigned RATE_LATENCY = 4;
   localparam int unsigned LEAD_W = 16;
-  localparam int unsigned HALF_W = TIME_W / 2;
+  localparam int unsigned PART_W = 16;
+  localparam int unsigned GAP_LOW_W = 25;
   localparam int unsigned FREQ_HALF_W = 16;
 
   typedef enum logic [3:0] {
@@ -66,8 +67,8 @@ module ctr_sched_capture
     STEP_RESERVE,
     STEP_RESERVE_WAIT,
     STEP_PREPARE,
-    STEP_GUARD,
-    STEP_EPOCH,
+    STEP_LEAD,
+    STEP_RESTART,
     STEP_RATE,
     STEP_FREQ,
     STEP_FREQ_HIGH,
@@ -89,15 +90,22 @@ module ctr_sched_capture
 
   // Capture arithmetic
   logic [5:0] guard_q;
-  logic gap_far_q;
   logic [13:0] settle_q;
   logic [1:0] burst_q;
-  sample_time_t snapshot_start_q;
   logic [LEAD_W-1:0] lead_q;
   logic signed [LEAD_W-1:0] delta_q;
-  sample_time_t epoch_q;
-  logic start_borrow_q;
+  logic [TIME_W-PART_W-1:0] start_high_less_q;
+  logic [PART_W-1:0] snapshot_low_q;
+  logic snapshot_borrow_q;
+  logic [PART_W-1:0] epoch_low_q;
   logic epoch_borrow_q;
+  sample_time_t snapshot_start_q;
+  sample_time_t epoch_q;
+  sample_time_t last_start_q;
+  logic [GAP_LOW_W-1:0] gap_low_q;
+  logic gap_borrow_q;
+  logic [TIME_W-GAP_LOW_W-1:0] gap_high_q;
+  logic gap_far_q;
   logic freq_carry_q;
   logic signed [31:0] freq_q;
   acq_slot_t slot_q;
@@ -119,11 +127,25 @@ module ctr_sched_capture
   logic blocked;
   logic wait_start;
   logic wait_clear;
+  logic wait_update_q;
+  channel_t wait_channel_q;
+  client_t wait_update_client_q;
+  generation_t wait_update_generation_q;
 
   // Skip counting
   logic [NUM_CLIENTS-1:0][15:0] skips_q;
   logic skip;
   logic overflow;
+  logic skip_q;
+  client_t skip_client_q;
+  logic overflow_q;
+  client_t overflow_client_q;
+
+  // Channels that start waiting at a full offer queue
+  logic overflow_wait;
+  channel_t overflow_channel_q;
+  generation_t overflow_generation_q;
+  logic overflow_insert;
 
   // Offer queue
   logic offer_ready;
@@ -142,6 +164,7 @@ module ctr_sched_capture
   chan_job_t sweep_job;
   chan_job_t channel_job;
   chan_job_t set_job;
+  chan_job_t overflow_job;
   // verilator lint_on UNUSEDSIGNAL
   decim_t ratio;
   logic [2:0] job_bursts;
@@ -161,11 +184,6 @@ module ctr_sched_capture
   // verilator lint_off UNUSEDSIGNAL
   logic [47:0] rate_product;
   // verilator lint_on UNUSEDSIGNAL
-  sample_time_t gap;
-  logic [HALF_W:0] snapshot_low;
-  logic [HALF_W-1:0] snapshot_high;
-  logic [HALF_W:0] epoch_low;
-  logic [HALF_W-1:0] epoch_high;
   logic [FREQ_HALF_W:0] freq_low;
   logic [31-FREQ_HALF_W:0] freq_high;
   logic [NUM_CLIENTS-1:0][3:0] slots_in_use;
@@ -199,7 +217,6 @@ module ctr_sched_capture
   assign offer_job = jobs_q[channel_entry(offer_channel)];
   assign ratio = offer_q.window.cfg.decim;
   assign job_bursts = COMBINE_EN ? chan_cfg_i[channel_entry(offer_channel)].bursts : 3'd1;
-  assign gap = offer_q.window.start - offer_job.last_start;
   assign close_slot = acq_slot_t'(close_q.window.slot - slot_t'(FIRST_ACQ_SLOT));
   assign close_channel = close_q.window.channel;
   assign close_job = jobs_q[channel_entry(close_channel)];
@@ -263,12 +280,63 @@ module ctr_sched_capture
       .p_o  (rate_product)
   );
 
-  // Split the snapshot start, epoch and frequency sums in halves. Each has its
-  // own adder, so that synthesis shares none of them behind a step decode.
-  assign snapshot_low = {1'b0, offer_q.window.start[HALF_W-1:0]} - (HALF_W + 1)'(guard_product);
-  assign snapshot_high = offer_q.window.start[TIME_W-1:HALF_W] - HALF_W'(start_borrow_q);
-  assign epoch_low = {1'b0, snapshot_start_q[HALF_W-1:0]} - (HALF_W + 1)'(settle_q);
-  assign epoch_high = snapshot_start_q[TIME_W-1:HALF_W] - HALF_W'(epoch_borrow_q);
+  // Derive the snapshot start, epoch and snapshot gap of the offer
+  // These registers load in every cycle, without a step decode, so that synthesis
+  // cannot share their adders between steps. The offer, the guard rows and the
+  // channel's job stay fixed while the offer is served, and each result settles
+  // before the step that reads it (see the step list below).
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      guard_q <= '0;
+      settle_q <= '0;
+      lead_q <= '0;
+      delta_q <= '0;
+      start_high_less_q <= '0;
+      snapshot_low_q <= '0;
+      snapshot_borrow_q <= 1'b0;
+      epoch_low_q <= '0;
+      epoch_borrow_q <= 1'b0;
+      snapshot_start_q <= '0;
+      epoch_q <= '0;
+      last_start_q <= '0;
+      gap_low_q <= '0;
+      gap_borrow_q <= 1'b0;
+      gap_high_q <= '0;
+      gap_far_q <= 1'b0;
+    end else begin
+      // Take the guard rows and 20 R of settling from the ratio
+      guard_q <= guard_rows(ratio);
+      settle_q <= 14'({ratio, 4'b0}) + 14'({ratio, 2'b0});
+
+      // Lead the start by the guard and the settling time
+      lead_q <= LEAD_W'(guard_product) + LEAD_W'(settle_q);
+      delta_q <= -$signed(lead_q);
+
+      // Subtract the low parts, and the borrow by a select of the start less one
+      start_high_less_q <= offer_q.window.start[TIME_W-1:PART_W] - 1'b1;
+      {snapshot_borrow_q, snapshot_low_q} <= {1'b0, offer_q.window.start[PART_W-1:0]} -
+          (PART_W + 1)'(guard_product);
+      {epoch_borrow_q, epoch_low_q} <= {1'b0, offer_q.window.start[PART_W-1:0]} -
+          (PART_W + 1)'(lead_q);
+      snapshot_start_q <= {
+        snapshot_borrow_q ? start_high_less_q : offer_q.window.start[TIME_W-1:PART_W],
+        snapshot_low_q
+      };
+      epoch_q <= {
+        epoch_borrow_q ? start_high_less_q : offer_q.window.start[TIME_W-1:PART_W], epoch_low_q
+      };
+
+      // Compare the gap to the job's last kept snapshot with one second
+      last_start_q <= offer_job.last_start;
+      {gap_borrow_q, gap_low_q} <= {1'b0, offer_q.window.start[GAP_LOW_W-1:0]} -
+          {1'b0, last_start_q[GAP_LOW_W-1:0]};
+      gap_high_q <= offer_q.window.start[TIME_W-1:GAP_LOW_W] - last_start_q[TIME_W-1:GAP_LOW_W];
+      gap_far_q <= gap_high_q != (TIME_W - GAP_LOW_W)'(gap_borrow_q) ||
+          gap_low_q > GAP_LOW_W'(SNAPSHOT_GAP_MAX);
+    end
+  end
+
+  // Add the rate term to the frequency in halves
   assign freq_low = (FREQ_HALF_W + 1)'(offer_q.centre_freq[FREQ_HALF_W-1:0]) +
       (FREQ_HALF_W + 1)'(rate_product[47:32]);
   assign freq_high = offer_q.centre_freq[31:FREQ_HALF_W] + {FREQ_HALF_W{rate_product[47]}} +
@@ -321,16 +389,7 @@ module ctr_sched_capture
       retry_after_free_q <= 1'b0;
       rate_wait_q <= '0;
       sweep_q <= '0;
-      guard_q <= '0;
-      gap_far_q <= 1'b0;
-      settle_q <= '0;
       burst_q <= '0;
-      snapshot_start_q <= '0;
-      lead_q <= '0;
-      delta_q <= '0;
-      epoch_q <= '0;
-      start_borrow_q <= 1'b0;
-      epoch_borrow_q <= 1'b0;
       freq_carry_q <= 1'b0;
       freq_q <= '0;
       slot_q <= '0;
@@ -341,11 +400,6 @@ module ctr_sched_capture
       slot_rate_q <= '0;
     end else begin
       sweep_q <= (sweep_q == channel_t'(NUM_CHANNELS - 1)) ? '0 : sweep_q + 1'b1;
-
-      // Settle 20 R samples, registered ahead of the epoch subtraction
-      if (step_q == STEP_WINDOW) begin
-        settle_q <= 14'({ratio, 4'b0}) + 14'({ratio, 2'b0});
-      end
 
       unique case (step_q)
         STEP_IDLE: begin
@@ -364,9 +418,7 @@ module ctr_sched_capture
 
         // Decide what the offer does for its channel
         STEP_WINDOW: begin
-          gap_far_q <= gap > sample_time_t'(SNAPSHOT_GAP_MAX);
           channel_q <= offer_channel;
-          guard_q <= guard_rows(ratio);
           slot_q <= free_slot;
           step_q <= STEP_IDLE;
           if (offer_current) begin
@@ -410,34 +462,28 @@ module ctr_sched_capture
           end
         end
 
-        // Restart a collection whose snapshots drifted too far apart
+        // Wait for the guard product and the lead
         STEP_PREPARE: begin
+          step_q <= STEP_LEAD;
+        end
+
+        STEP_LEAD: begin
+          step_q <= STEP_RESTART;
+        end
+
+        // Restart a collection whose snapshots drifted too far apart
+        STEP_RESTART: begin
           burst_q <= offer_job.burst;
           if (offer_job.burst != '0 && gap_far_q) begin
             burst_q <= '0;
             jobs_q[channel_q].burst <= '0;
           end
-          step_q <= STEP_GUARD;
-        end
-
-        // Subtract the guard rows, low half first
-        STEP_GUARD: begin
-          {start_borrow_q, snapshot_start_q[HALF_W-1:0]} <= snapshot_low;
-          lead_q <= LEAD_W'(guard_product) + LEAD_W'(settle_q);
-          step_q <= STEP_EPOCH;
-        end
-
-        // Place the epoch the settling time before the snapshot
-        STEP_EPOCH: begin
-          snapshot_start_q[TIME_W-1:HALF_W] <= snapshot_high;
-          {epoch_borrow_q, epoch_q[HALF_W-1:0]} <= epoch_low;
-          delta_q <= -$signed(lead_q);
           rate_wait_q <= '0;
           step_q <= STEP_RATE;
         end
 
+        // Wait for the rate product, the snapshot start and the epoch
         STEP_RATE: begin
-          epoch_q[TIME_W-1:HALF_W] <= epoch_high;
           rate_wait_q <= rate_wait_q + 1'b1;
           if (rate_wait_q == 2'(RATE_LATENCY - 1)) begin
             step_q <= STEP_FREQ;
@@ -510,21 +556,46 @@ module ctr_sched_capture
   end
 
   // Order the waiting channels
+  // A channel whose stale collection still has a capture open waits as well, so
+  // it keeps its turn while the collection is aborted and freed.
   assign wait_start = !offer_waiting &&
-      ((step_q == STEP_WINDOW && offer_current && offer_job.state == JOB_IDLE && !slot_available) ||
+      ((step_q == STEP_WINDOW && offer_current &&
+        ((offer_job.state == JOB_IDLE && !slot_available) ||
+         (offer_job.state == JOB_COLLECTING && offer_job.capturing &&
+          offer_job.generation != offer_q.window.generation))) ||
        (step_q == STEP_RESERVE_WAIT && reserve_done_i && !reserve_granted_i));
   assign wait_clear = step_q == STEP_RESERVE_WAIT && reserve_done_i && reserve_granted_i;
+
+  // Note every offer that meets a full queue, for its count and its wait
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      overflow_q <= 1'b0;
+      overflow_client_q <= '0;
+      overflow_channel_q <= '0;
+      overflow_generation_q <= '0;
+    end else begin
+      overflow_q <= overflow;
+      if (overflow) begin
+        overflow_client_q <= acq_window_i.window.client;
+        overflow_channel_q <= channel_entry(acq_window_i.window.channel);
+        overflow_generation_q <= acq_window_i.window.generation;
+      end
+    end
+  end
+
+  // Let a skipped current offer of a channel without a live collection wait
+  assign overflow_job = jobs_q[overflow_channel_q];
+  assign overflow_wait = overflow_q && overflow_generation_q == chan_generation_i[overflow_channel_q] &&
+      (overflow_job.state == JOB_IDLE ||
+       (overflow_job.state == JOB_COLLECTING && overflow_job.generation != overflow_generation_q));
+  assign overflow_insert = overflow_wait && !waiting[overflow_channel_q] &&
+      !(wait_update_q && wait_channel_q == overflow_channel_q);
 
   // Record a wait a cycle after it starts
   // The waiters and their order are read only in the window step and, for the
   // channel of the offer, in the reservation wait. Neither can follow the
   // cycle in which a wait starts, so the late update is never seen. It keeps
   // the slot decision off the enables of the waiter tables.
-  logic wait_update_q;
-  channel_t wait_channel_q;
-  client_t wait_update_client_q;
-  generation_t wait_update_generation_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wait_update_q <= 1'b0;
@@ -562,6 +633,18 @@ module ctr_sched_capture
           older_q[n][wait_channel_q] <= 1'b1;
         end
       end
+
+      // Queue an overflowed channel behind every waiter, even one added in this cycle
+      if (overflow_insert) begin
+        wait_q[overflow_channel_q] <= 1'b1;
+        wait_client_q[overflow_channel_q] <= overflow_client_q;
+        wait_generation_q[overflow_channel_q] <= overflow_generation_q;
+        for (int unsigned n = 0; n < NUM_CHANNELS; n++) begin
+          older_q[overflow_channel_q][n] <= 1'b0;
+          older_q[n][overflow_channel_q] <= 1'b1;
+        end
+      end
+
       if (wait_clear) begin
         wait_q[channel_q] <= 1'b0;
       end
@@ -647,19 +730,95 @@ module ctr_sched_capture
        ((offer_job.state == JOB_COLLECTING && offer_job.capturing) ||
         (offer_job.state == JOB_IDLE && !slot_available)));
 
+  // Register the decision first, so the slot search stays off the counters
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      skip_q <= 1'b0;
+      skip_client_q <= '0;
       skips_q <= '0;
-    end else if (skip || overflow) begin
-      for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
-        skips_q[c] <= skips_q[c] + 16'(skip && offer_client == client_t'(c)) +
-            16'(overflow && acq_window_i.window.client == client_t'(c));
+    end else begin
+      skip_q <= skip;
+      if (skip) begin
+        skip_client_q <= offer_client;
+      end
+      if (skip_q || overflow_q) begin
+        for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
+          skips_q[c] <= skips_q[c] + 16'(skip_q && skip_client_q == client_t'(c)) +
+              16'(overflow_q && overflow_client_q == client_t'(c));
+        end
       end
     end
   end
 
   assign skips_o = skips_q;
   assign jobs_o  = jobs_q;
+
+`ifndef SYNTHESIS
+  // Track how many grants each waiting channel may still let pass
+  // A channel may be passed only by the channels of its client that waited
+  // before it, and by a reservation already under way when it began waiting.
+  logic [NUM_CHANNELS-1:0][4:0] ahead_q;
+  logic [NUM_CHANNELS-1:0] decided_waiters_q;
+  logic reserving;
+  logic passed_early;
+  logic passed_younger;
+  logic [4:0] waiters_of_decision;
+  logic [4:0] waiters_of_overflow;
+
+  assign reserving = (step_q == STEP_WINDOW && offer_current && offer_job.state == JOB_IDLE &&
+                      slot_available) || step_q == STEP_RESERVE || step_q == STEP_RESERVE_WAIT;
+
+  always_comb begin
+    passed_early = 1'b0;
+    passed_younger = 1'b0;
+    waiters_of_decision = '0;
+    waiters_of_overflow = '0;
+    for (int unsigned n = 0; n < NUM_CHANNELS; n++) begin
+      if (wait_clear && channel_t'(n) != channel_q && waiting[n] &&
+          wait_client_q[n] == offer_client && ahead_q[n] == '0) begin
+        passed_early = 1'b1;
+      end
+      if (wait_clear && channel_t'(n) != channel_q && decided_waiters_q[n] && waiting[n] &&
+          wait_client_q[n] == offer_client && (!offer_waiting || older_than_offer[n])) begin
+        passed_younger = 1'b1;
+      end
+      if (waiting[n] && channel_t'(n) != wait_channel_q &&
+          wait_client_q[n] == wait_update_client_q) begin
+        waiters_of_decision = waiters_of_decision + 1'b1;
+      end
+      if (waiting[n] && channel_t'(n) != overflow_channel_q &&
+          wait_client_q[n] == overflow_client_q) begin
+        waiters_of_overflow = waiters_of_overflow + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ahead_q <= '0;
+      decided_waiters_q <= '0;
+    end else begin
+      if (step_q == STEP_WINDOW) begin
+        decided_waiters_q <= waiting;
+      end
+      for (int unsigned n = 0; n < NUM_CHANNELS; n++) begin
+        if (wait_clear && channel_t'(n) != channel_q && waiting[n] &&
+            wait_client_q[n] == offer_client && ahead_q[n] != '0) begin
+          ahead_q[n] <= ahead_q[n] - 1'b1;
+        end
+      end
+      if (wait_update_q) begin
+        ahead_q[wait_channel_q] <= waiters_of_decision;
+      end
+      if (overflow_insert) begin
+        ahead_q[overflow_channel_q] <= waiters_of_overflow +
+            5'(wait_update_q && wait_channel_q != overflow_channel_q &&
+               wait_update_client_q == overflow_client_q) +
+            5'(reserving && offer_client == overflow_client_q && offer_channel != overflow_channel_q);
+      end
+    end
+  end
+`endif
 
   // Check jobs, slots and the waiting order
   // verilator lint_off SYNCASYNCNET
@@ -675,7 +834,8 @@ module ctr_sched_capture
               !snap_close_valid_i || snap_close_i.window.slot >= slot_t'(FIRST_ACQ_SLOT))
   `CTR_ASSERT(OneCapturePerJob, !update_valid_o || !channel_job.capturing)
   `CTR_ASSERT(SetOnlyBusyJobs, !set_valid_i[0] || set_job.state inside {JOB_QUEUED, JOB_RUNNING})
-  `CTR_ASSERT(GrantOnlyOldestWaiter, !wait_clear || !blocked)
+  `CTR_ASSERT(GrantOnlyOldestWaiter, !passed_younger)
+  `CTR_ASSERT(WaitPassedOnlyByEarlier, !passed_early)
   `CTR_ASSERT(WaitRecordedBeforeRead,
               wait_update_q |-> step_q != STEP_WINDOW && step_q != STEP_RESERVE_WAIT)
   `CTR_COVER(OfferQueueOverflow, overflow)
