@@ -49,11 +49,17 @@ Windows and collections
 
 The tracking bank offers every window of an acquiring channel on
 ``acq_window``, with the search centre frequency and rate centre words valid
-at the window's ``start``. The scheduler accepts every offer into an
-eight-entry queue and takes the offers one at a time, in arrival order. An
-offer that finds the queue full is skipped and counted. Snapshot closes are
-taken one at a time as well, and a waiting close is always taken before the
-next offer.
+at the window's ``start``. The scheduler accepts every offer into a 24-entry
+queue and takes the offers one at a time, in arrival order. Snapshot closes
+are taken one at a time as well, and a waiting close is always taken before
+the next offer.
+
+The queue has an entry for every channel, and a channel offers its next
+window only after its previous window has closed, which is far longer than
+the queue takes to drain (see `Skipped offers`_). So the queue fills only
+when channels are disabled and enabled again while their earlier offers
+still wait. An offer that finds the queue full is skipped and counted, and
+its channel becomes a waiting channel as described below.
 
 An offer is ignored when its generation differs from the channel's present
 generation, or when the channel's job is queued, running or verifying.
@@ -73,6 +79,13 @@ its windows, from the grant until its last snapshot closes, so the slot time
 of every window of the collection is reserved before the first capture. If
 any condition fails, the window is skipped and counted, and the channel
 becomes a waiting channel of its client unless it already is one.
+
+A channel also becomes a waiting channel when an offer of its present
+generation finds the offer queue full, or finds a collection of an older
+generation with a capture still open, while its job is idle or is such an
+older collection. An overflowed channel starts waiting two cycles after its
+offer arrived, behind every channel that is already waiting. A channel whose
+job is queued, running or verifying never waits.
 
 A waiting channel keeps its place until it starts a collection or its
 generation changes. Among the waiting channels of one client, the one that
@@ -176,8 +189,104 @@ the engine uses it to place each burst's rows. After burst *B* - 1 it also
 keeps the whole close event, frees the collection's slot, and the job
 enters the queued state and joins the tail of its client's capture queue.
 
-Skips are counted per client in a counter inside the scheduler. The counter
-is not visible in the register map.
+Skipped offers
+--------------
+
+The scheduler counts skipped offers per client, modulo 2\ :sup:`16`, and
+shows each client's count in ``OFFER_SKIPS`` on its page. An offer counts
+for the client in its ``window.client`` field. Every offer has exactly one
+outcome: it is ignored, it starts or continues a capture, or it is skipped.
+Only skips count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Offer
+     - Outcome
+   * - Finds the offer queue full
+     - Skipped and counted, whatever its generation. The channel waits if
+       its job is idle or an older collection.
+   * - Generation differs from the channel's present generation when it is
+       taken
+     - Ignored
+   * - Channel's job is queued, running or verifying
+     - Ignored
+   * - Channel idle, and no free slot, the client at ``SLOT_QUOTA``, an
+       older waiting channel of the client, or a refused reservation
+     - Skipped and counted, and the channel waits
+   * - Channel idle and none of the above
+     - Starts a collection (one capture, or a skip at the epoch check below)
+   * - Channel collecting with a capture open (of its own or of an older
+       collection)
+     - Skipped and counted. The channel waits if the collection is an older
+       one.
+   * - Channel collecting without a capture open
+     - Continues the collection (one capture, or a skip at the epoch check
+       below). An older collection is freed first and the offer is then
+       taken as for an idle channel.
+   * - Capture reaches the epoch check with the epoch passed
+     - Skipped and counted, the job stays at its burst
+
+So for each client the count equals the offers of its channels less the
+ignored offers and the captures sent (``update_valid_o``, one for each
+opened snapshot window). It moves two cycles after the offer is decided, or
+two cycles after the offer met a full queue.
+
+Offers are decided one at a time in arrival order. An offer takes 2 cycles
+when it is ignored or skipped in the first step, 8 when the pool refuses, 13
+when it continues a collection and 19 when it starts one. Each waiting
+snapshot close goes first and takes 2 cycles. An offer is therefore decided
+within 24 × 19 + 8 × 2 = 472 cycles of its arrival, and its skip is counted by
+474 cycles, unless a generation changes meanwhile (an aborted snapshot closes
+early, and freeing an older collection waits for the buffer release). A read of ``OFFER_SKIPS`` 480 or more cycles
+after the last offer shows every skip.
+
+Waiting bound
+-------------
+
+A waiting channel starts its collection at the first of its offers that
+finds it the longest waiting channel of its client, a slot free and below
+``SLOT_QUOTA``, and a grant from the pool. Because the ``SLOT_QUOTA`` values
+of the four clients add up to at most 8, a client below its quota finds a
+free slot unless another client still holds more slots than a lowered quota
+allows. The wait is bounded under these conditions, each of which you can
+set up or check from the registers:
+
+#. Every acquiring channel of the client has a ``PERIOD`` of at most *P*
+   and offers each window at most *P* samples before the window starts (the
+   tracking bank offers a window when the one before it has closed, and the
+   first one when the channel is enabled). *P* is at least
+   (320 + *G*) × *R*, so a snapshot closes and frees its slot within one
+   period of its window's start.
+#. Every reservation of the client is granted (its ``BUF_QUOTA``, less the
+   buffers of its held sets, covers its collections and its jobs that wait
+   for the engine or for verification).
+#. No capture of the client's collections is skipped, so a collection ends
+   after exactly *B* windows, and no collection restarts (*P* is at most
+   1 s when *B* > 1).
+#. The generations of the client's channels do not change, and no
+   ``SLOT_QUOTA`` has been lowered below the slots its client holds.
+
+Let *Q* be the client's ``SLOT_QUOTA`` and *j* the number of channels of the
+client that waited ahead of the channel when it started waiting (at most the
+number of the client's acquiring channels less one). A collection then frees
+its slot within (*B* + 1) × *P* samples of the offer that started it, and the
+channel starts its collection within
+
+   *W* = (*j* + 1) + (⌊*j* / *Q*⌋ + 1) × (*B* + 1)
+
+periods *P* of the offer that made it wait. When all the client's acquiring
+channels have the same ``PERIOD``, this is *W* windows of the channel, counted
+from the window whose offer made it wait to the first window of its
+collection. Each channel ahead of it can cost a period (its offer may come
+after the channel's own in that period), and each slot turn costs *B* + 1
+periods. For 24 channels of one client with all eight slots, *j* is at most
+23 and *W* is 39 windows for *B* = 4 and 30 for *B* = 1.
+
+The bound also covers a channel whose offer overflowed the queue. An
+overflowed channel waits from its overflow, and it is served by its next
+offer that the queue accepts.
 
 Retained snapshot sets
 ----------------------
@@ -580,7 +689,11 @@ a form that a bounded proof can take (one expression per assertion).
      - A collection is granted only below the client's ``SLOT_QUOTA``
    * - ``GrantOnlyOldestWaiter``
      - A collection is granted only to the longest waiting channel of its
-       client
+       client, among the channels that waited when the offer was decided
+   * - ``WaitPassedOnlyByEarlier``
+     - While a channel waits, its client is granted at most as many
+       collections as there were channels waiting ahead of it, plus one
+       reservation already under way, when it started waiting
    * - ``FreeHeldBuffer``
      - Only buffers held by a job or a set are freed
 
