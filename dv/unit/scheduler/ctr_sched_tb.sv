@@ -47,6 +47,7 @@ module ctr_sched_tb
   logic [NUM_CLIENTS-1:0][6:0] buf_in_use;
   logic [NUM_CLIENTS-1:0][3:0] slot_quota;
   logic [NUM_CLIENTS-1:0][2:0] quota_hold;
+  logic [NUM_CLIENTS-1:0][15:0] offer_skips;
   logic set_cmd_valid;
   set_cmd_t set_cmd;
   set_status_t [NUM_SETS-1:0] set_status;
@@ -179,7 +180,8 @@ module ctr_sched_tb
       .acq_report_valid_o (acq_report_valid),
       .acq_report_o       (acq_report),
       .acq_report_search_o(acq_report_search),
-      .acq_report_set_o   (acq_report_set)
+      .acq_report_set_o   (acq_report_set),
+      .offer_skips_o      (offer_skips)
   );
 
   ctr_regs #(
@@ -229,7 +231,8 @@ module ctr_sched_tb
       .acq_report_search_i(acq_report_search),
       .acq_report_set_i   (acq_report_set),
       .irq_client_o       (irq_client),
-      .irq_mgmt_o         (irq_mgmt)
+      .irq_mgmt_o         (irq_mgmt),
+      .offer_skips_i      (offer_skips)
   );
 
   ctr_sched_tb_pool u_pool (
@@ -440,6 +443,83 @@ module ctr_sched_tb
       for (int c = 0; c < NUM_CLIENTS; c++) begin
         if (buf_in_use[c] > buf_quota[c]) quota_violations++;
       end
+    end
+  end
+
+  // Count offers, captures and ignored offers at the ports
+  // An offer is ignored while its channel's job waits for the engine or its
+  // report. An offer within UNSURE_CYCLES of a report of its channel, before
+  // or after, may be ignored or not, because the scheduler decides it a few
+  // hundred cycles after it arrives and frees the job's buffers after the report.
+  localparam longint UNSURE_CYCLES = 1_000;
+
+  int offers_current[NUM_CLIENTS];
+  int offers_stale[NUM_CLIENTS];
+  int offers_ignored[NUM_CLIENTS];
+  int offers_unsure[NUM_CLIENTS];
+  int captures_sent[NUM_CLIENTS];
+  int offer_count[NUM_CHANNELS];
+  int first_offer[NUM_CHANNELS];
+  int first_capture[NUM_CHANNELS];
+  bit job_pending[NUM_CHANNELS];
+  longint last_offer_at[NUM_CHANNELS];
+  longint last_report_at[NUM_CHANNELS];
+  int overflow_cycles;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (offers_current[c]) begin
+        offers_current[c] = 0;
+        offers_stale[c]   = 0;
+        offers_ignored[c] = 0;
+        offers_unsure[c]  = 0;
+        captures_sent[c]  = 0;
+      end
+      foreach (offer_count[n]) begin
+        offer_count[n] = 0;
+        first_offer[n] = -1;
+        first_capture[n] = -1;
+        job_pending[n] = 1'b0;
+        last_offer_at[n] = -UNSURE_CYCLES;
+        last_report_at[n] = -UNSURE_CYCLES;
+      end
+      overflow_cycles = 0;
+    end else begin
+      if (acq_window_valid) begin
+        channel_t n;
+        client_t  c;
+        n = acq_window.window.channel;
+        c = acq_window.window.client;
+        if (acq_window.window.generation == chan_generation[n]) begin
+          offers_current[c]++;
+          if (job_pending[n]) offers_ignored[c]++;
+          if (cycle - last_report_at[n] < UNSURE_CYCLES) offers_unsure[c]++;
+          if (first_offer[n] < 0) first_offer[n] = offer_count[n];
+          offer_count[n]++;
+          last_offer_at[n] = cycle;
+        end else begin
+          offers_stale[c]++;
+        end
+      end
+      if (open_valid && open_ready) begin
+        captures_sent[open.client]++;
+        if (first_capture[open.channel] < 0) begin
+          first_capture[open.channel] = offer_count[open.channel] - 1;
+        end
+      end
+      if (snap_close_valid && snap_close_ready && !snap_close.aborted && !snap_close.unsettled &&
+          3'(snap_close.window.burst) + 3'd1 ==
+          (COMBINE_EN ? chan_cfg[snap_close.window.channel].bursts : 3'd1)) begin
+        job_pending[snap_close.window.channel] = 1'b1;
+      end
+      if (acq_report_valid && !acq_report_search) begin
+        job_pending[acq_report.channel] = 1'b0;
+        last_report_at[acq_report.channel] = cycle;
+        if (cycle - last_offer_at[acq_report.channel] < UNSURE_CYCLES) begin
+          offers_unsure[acq_report.client]++;
+        end
+      end
+      if (u_dut.u_capture.overflow) overflow_cycles++;
     end
   end
 

@@ -8,6 +8,7 @@ localparam logic [15:0] PEAK_POS = 16'h060;
 localparam logic [15:0] BUF_QUOTA = 16'h050;
 localparam logic [15:0] SLOT_QUOTA = 16'h060;
 localparam logic [15:0] WEIGHT = 16'h040;
+localparam logic [15:0] OFFER_SKIPS = 16'h028;
 // At R = 100 the 23 guard rows clamp the window at both ends, and the snapshot of
 // 365 samples needs a period above 36,500 input samples
 localparam int EDGE_RATIOS[2] = '{64, 100};
@@ -394,6 +395,97 @@ task automatic test_edge_rows();
   check(verify_jobs == 10, "every verification window was checked");
 endtask
 
+// Every channel of one client offers aligned windows behind a burst of stale
+// offers, so the offer queue overflows, and each channel must still start a
+// collection within the wait bound while each skip is counted
+task automatic test_offer_skips();
+  localparam int CLIENT = 0;
+  localparam int STALE_CLIENT = 3;
+  localparam int STALE_OFFERS = 64;
+  localparam int SETTLE_CYCLES = 2_000;
+  localparam int AHEAD = NUM_CHANNELS - 1;
+  localparam int BOUND = AHEAD + 1 + (AHEAD / NUM_ACQ_SLOTS + 1) * (BURSTS + 1);
+  longint first;
+  longint deadline;
+  logic [31:0] value;
+  int started;
+  int expected;
+  int skips[NUM_CLIENTS];
+
+  $display("offer_skips: %0d channels of client %0d with aligned windows, all slots, 64 buffers",
+           NUM_CHANNELS, CLIENT);
+  for (int c = 0; c < NUM_CLIENTS; c++) begin
+    if (c != CLIENT) begin
+      write_ok(SLOT_QUOTA + 16'(4 * c), 32'd0, 1'b1);
+      write_ok(BUF_QUOTA + 16'(4 * c), 32'd0, 1'b1);
+    end
+  end
+  write_ok(SLOT_QUOTA + 16'(4 * CLIENT), 32'(NUM_ACQ_SLOTS), 1'b1);
+  write_ok(BUF_QUOTA + 16'(4 * CLIENT), 32'd64, 1'b1);
+  @(negedge clk);
+  peak_count = 2;
+  verify_cn0 = 16'(LOW_CN0);
+  first = in_future(4 * OFFER_LEAD);
+  for (int n = 0; n < NUM_CHANNELS; n++) start_channel(n, CLIENT, BURSTS, first, 1'b0, 1);
+
+  // Queue stale offers just ahead of the first aligned offers
+  while (longint'(now) < first - longint'(OFFER_LEAD) - 1) @(posedge clk);
+  @(negedge clk);
+  $display("offer_skips: %0d stale offers of client %0d ahead of the first window",
+           STALE_OFFERS, STALE_CLIENT);
+  for (int k = 0; k < STALE_OFFERS; k++) begin
+    acq_window_t stale;
+    stale = '0;
+    stale.window.channel = channel_t'(NUM_CHANNELS - 1);
+    stale.window.client = client_t'(STALE_CLIENT);
+    stale.window.generation = chan_generation[NUM_CHANNELS-1] - 1'b1;
+    stale.window.start = sample_time_t'(first);
+    stale.window.cfg = chan_cfg[NUM_CHANNELS-1].corr;
+    u_track.offers.push_back(stale);
+  end
+
+  // Wait until every channel has captured, or the bound has passed for all
+  deadline = cycle + longint'(BOUND + 2) * PERIOD * CYCLES_PER_SAMPLE;
+  started = 0;
+  while (started < NUM_CHANNELS && cycle < deadline) begin
+    wait_cycles(PERIOD * CYCLES_PER_SAMPLE / 4);
+    started = 0;
+    foreach (first_capture[n]) if (first_capture[n] >= 0) started++;
+  end
+  $display("offer_skips: queue overflowed in %0d cycles", overflow_cycles);
+  check(overflow_cycles > 0, "the offer queue never overflowed");
+  for (int n = 0; n < NUM_CHANNELS; n++) begin
+    $display("offer_skips: channel %0d first offer %0d, first capture at offer %0d", n,
+             first_offer[n], first_capture[n]);
+    check(first_capture[n] >= 0 && first_capture[n] - first_offer[n] <= BOUND, $sformatf(
+          "channel %0d captured at offer %0d, bound %0d windows", n, first_capture[n], BOUND));
+  end
+
+  // Read the counts once the last offers are decided, between two windows
+  while (longint'(now) % PERIOD != (first - longint'(OFFER_LEAD)) % PERIOD) @(posedge clk);
+  wait_cycles(SETTLE_CYCLES);
+  for (int c = 0; c < NUM_CLIENTS; c++) begin
+    read(page(c) + OFFER_SKIPS, 1'b0, value);
+    skips[c] = int'(value[15:0]);
+    check(value[31:16] == '0, "OFFER_SKIPS upper half reads 0");
+  end
+  for (int c = 0; c < NUM_CLIENTS; c++) begin
+    expected = offers_current[c] - offers_ignored[c] - captures_sent[c];
+    $display("offer_skips: client %0d offers %0d, stale %0d, ignored %0d, captures %0d", c,
+             offers_current[c], offers_stale[c], offers_ignored[c], captures_sent[c]);
+    $display("offer_skips: client %0d OFFER_SKIPS %0d, expected %0d give or take %0d", c, skips[c],
+             expected, offers_unsure[c]);
+    if (c == STALE_CLIENT) begin
+      check(skips[c] >= 1 && skips[c] <= offers_stale[c], $sformatf(
+            "client %0d counted %0d skips of %0d stale offers", c, skips[c], offers_stale[c]));
+    end else begin
+      check(skips[c] >= expected - offers_unsure[c] && skips[c] <= expected + offers_unsure[c],
+            $sformatf("client %0d counted %0d skips, %0d to %0d expected", c, skips[c],
+                      expected - offers_unsure[c], expected + offers_unsure[c]));
+    end
+  end
+endtask
+
 // All clients saturate the engine through retained sets while every
 // channel's window reaches the correlator
 task automatic test_saturation(input int weights[NUM_CLIENTS], input int windows,
@@ -518,6 +610,7 @@ task automatic run_test(input string name);
     "slots": test_slots();
     "handoff": test_handoff();
     "edge_rows": test_edge_rows();
+    "offer_skips": test_offer_skips();
     "reserve": test_saturation(weights, 1, 64'd4_500_000, 0.15, 1'b1);
     "fairness": test_saturation(weights, windows, window_cycles, 0.05, 1'b1);
     default: begin
