@@ -146,6 +146,8 @@ module ctr_sched_capture
   channel_t overflow_channel_q;
   generation_t overflow_generation_q;
   logic overflow_insert;
+  generation_t overflow_generation;
+  logic overflow_waiting;
 
   // Offer queue
   logic offer_ready;
@@ -584,11 +586,13 @@ module ctr_sched_capture
   end
 
   // Let a skipped current offer of a channel without a live collection wait
-  assign overflow_job = jobs_q[overflow_channel_q];
-  assign overflow_wait = overflow_q && overflow_generation_q == chan_generation_i[overflow_channel_q] &&
+  assign overflow_job = jobs_q[channel_entry(overflow_channel_q)];
+  assign overflow_generation = chan_generation_i[channel_entry(overflow_channel_q)];
+  assign overflow_waiting = waiting[channel_entry(overflow_channel_q)];
+  assign overflow_wait = overflow_q && overflow_generation_q == overflow_generation &&
       (overflow_job.state == JOB_IDLE ||
        (overflow_job.state == JOB_COLLECTING && overflow_job.generation != overflow_generation_q));
-  assign overflow_insert = overflow_wait && !waiting[overflow_channel_q] &&
+  assign overflow_insert = overflow_wait && !overflow_waiting &&
       !(wait_update_q && wait_channel_q == overflow_channel_q);
 
   // Record a wait a cycle after it starts
@@ -814,7 +818,8 @@ module ctr_sched_capture
         ahead_q[overflow_channel_q] <= waiters_of_overflow +
             5'(wait_update_q && wait_channel_q != overflow_channel_q &&
                wait_update_client_q == overflow_client_q) +
-            5'(reserving && offer_client == overflow_client_q && offer_channel != overflow_channel_q);
+            5'(reserving && offer_client == overflow_client_q &&
+               offer_channel != overflow_channel_q);
       end
     end
   end
