@@ -14,6 +14,7 @@ class Ring:
     client: int
     base: int = 0
     size_log2: int = 4
+    irq_threshold: int = 1
     enabled: bool = False
     stopped: bool = False
     head: int = 0
@@ -75,6 +76,12 @@ class RingModel:
                 ring.base = (ring.base & 0xFFFFFFFF) | (event.value & 0xFF) << 32
             else:
                 ring.size_log2 = event.value
+                ring.irq_threshold = min(ring.irq_threshold, ring.size)
+            return True
+        if event.kind == "threshold":
+            if not 1 <= event.value <= ring.size:
+                return False
+            ring.irq_threshold = event.value
             return True
         raise ValueError(event.kind)
 

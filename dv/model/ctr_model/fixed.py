@@ -340,6 +340,8 @@ class ChipModel:
             return RingEvent(time, client, "enable", data & 1)
         if offset == regs.RING_TAIL:
             return RingEvent(time, client, "tail", data)
+        if offset == regs.IRQ_THRESHOLD:
+            return RingEvent(time, client, "threshold", data)
         return offset in CLIENT_RW
 
     def _channel_write(self, time, channel, offset, data):

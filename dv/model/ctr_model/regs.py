@@ -6,6 +6,8 @@ from .constants import NUM_CHANNELS, NUM_CLIENTS
 
 MIN_OFFSETS = 10
 PERIOD_MIN = 32_768
+PERIOD_MAX = 28_125_000
+CFAR_REF_LOG2_MAX = 6
 ID_VALUE = 0x43544E31
 PROT_PRIVILEGED = 1
 PROT_USER = 0
@@ -179,7 +181,7 @@ class ChannelConfig:
             if not (32 <= new.preamble_len <= 64 and 64 <= new.decim <= 256 and MIN_OFFSETS <= new.offsets <= 64):
                 return None
         elif offset == CH_PERIOD:
-            if value < PERIOD_MIN:
+            if not PERIOD_MIN <= value <= PERIOD_MAX:
                 return None
             new.period = value
         elif offset == CH_START_LO:
@@ -197,7 +199,7 @@ class ChannelConfig:
             new.cfar_guard = (value >> 20) & 0x7
             new.cfar_ref_log2 = (value >> 24) & 0x7
             if not (1 <= new.bursts <= (4 if combine else 1) and 1 <= new.hypotheses <= 17
-                    and new.verify_count <= 4):
+                    and new.verify_count <= 4 and new.cfar_ref_log2 <= CFAR_REF_LOG2_MAX):
                 return None
         elif offset == CH_CFAR_THRESHOLD:
             new.cfar_threshold = value & 0xFFFF

@@ -75,3 +75,43 @@ def test_jerk_gain_fields():
     assert (shadow.gain_rate, shadow.gain_rate_shift, shadow.gain_jerk_shift, shadow.gain_jerk) == (0x4321, 0, 31, 255)
     cfg = regs.ChannelConfig(gain_rate=14_942, gain_rate_shift=0, gain_jerk=131, gain_jerk_shift=10)
     assert dict(cfg.register_values())[regs.CH_GAIN_RATE] == 131 << 24 | 10 << 19 | 14_942
+
+
+def test_period_ends_at_period_max():
+    print("registers: PERIOD takes PERIOD_MIN to PERIOD_MAX and refuses the rest")
+    chip = model()
+    window = regs.channel_reg(0, 7, regs.CH_PERIOD)
+    assert chip.apb_write(0, window, regs.PERIOD_MAX, 0) is True
+    assert chip.shadow[7].period == 28_125_000
+    for value in (regs.PERIOD_MAX + 1, (1 << 31) - 1, 0xFFFF_FFFF, regs.PERIOD_MIN - 1, 0):
+        assert chip.apb_write(0, window, value, 0) is False, value
+    assert chip.shadow[7].period == regs.PERIOD_MAX
+
+
+def test_cfar_reference_log2_ends_at_six():
+    print("registers: ACQ refuses a CFAR reference log2 above 6 and keeps the shadow")
+    chip = model()
+    window = regs.channel_reg(0, 2, regs.CH_ACQ)
+    assert chip.apb_write(0, window, 0x06210101, 0) is True
+    assert chip.shadow[2].cfar_ref_log2 == 6
+    assert chip.apb_write(0, window, 0x07210101, 0) is False
+    assert chip.shadow[2].cfar_ref_log2 == 6
+    assert chip.apb_write(0, window, 0x00710101, 0) is True
+    assert (chip.shadow[2].cfar_guard, chip.shadow[2].cfar_ref_log2) == (7, 0)
+
+
+def test_irq_threshold_within_ring_size():
+    print("registers: IRQ_THRESHOLD takes 1 to the ring size, and a smaller ring clamps it")
+    from ctr_model.dma import RingEvent, RingModel
+    chip = model()
+    event = chip.apb_write(0, regs.client_page(1) + regs.IRQ_THRESHOLD, 16, 0)
+    assert isinstance(event, RingEvent) and event.kind == "threshold"
+    rings = RingModel()
+    assert rings.apply(RingEvent(0, 1, "threshold", 0)) is False
+    assert rings.apply(RingEvent(0, 1, "threshold", 17)) is False
+    assert rings.apply(RingEvent(0, 1, "threshold", 16)) is True
+    assert rings.apply(RingEvent(0, 1, "size", 8)) is True
+    assert rings.apply(RingEvent(0, 1, "threshold", 256)) is True
+    assert rings.apply(RingEvent(0, 1, "size", 5)) is True
+    assert rings.rings[1].irq_threshold == 32
+    assert rings.rings[0].irq_threshold == 1

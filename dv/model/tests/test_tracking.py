@@ -4,7 +4,7 @@ from ctr_model.constants import hz_to_freq_word
 from ctr_model.record import Record
 from ctr_model.tracking import (C_DOPPLER, Prediction, carrier_constant, doppler_mhz, plan_window, propagate,
                                 time_reached)
-from ctr_model.regs import ChannelConfig
+from ctr_model.regs import PERIOD_MAX, ChannelConfig
 
 
 def test_propagate_zero_step_keeps_state():
@@ -181,7 +181,7 @@ POLE_GAINS = {
     (32768, 0.5): dict(gain_freq=57344, gain_rate=36864, gain_rate_shift=3, gain_jerk=128, gain_jerk_shift=3),
     (32768, 0.9): dict(gain_freq=17760, gain_rate=14942, gain_rate_shift=0, gain_jerk=131, gain_jerk_shift=10),
     (281250, 0.9): dict(gain_freq=17760, gain_rate=1741, gain_rate_shift=0, gain_jerk=244, gain_jerk_shift=14),
-    ((1 << 31) - 1, 0.0): dict(gain_freq=65535, gain_rate=12, gain_rate_shift=0, gain_jerk=128, gain_jerk_shift=16),
+    (PERIOD_MAX, 0.0): dict(gain_freq=65535, gain_rate=916, gain_rate_shift=0, gain_jerk=153, gain_jerk_shift=10),
 }
 SETTLE_PERIODS = {0.0: (3, 3), 0.5: (8, 7), 0.9: (25, 62)}
 
@@ -198,6 +198,24 @@ def step_residuals(period, gains, step, slope, windows):
         residuals.append(ef)
         state = propagate(correct(state, 0, ef, cfg), period, 1 << 31)
     return residuals
+
+
+def placed_gains(period, pole):
+    """Register gains of the tracking chapter's pole placement."""
+    freq = 1 - pole**3
+    rate = 1.5 * (1 - pole) ** 2 * (1 + pole)
+    jerk = (1 - pole) ** 3
+    shift = next(k for k in range(8) if round(rate * 2 ** (34 - k) / period) <= 65535)
+    jerk_shift = max(k for k in range(32) if round(jerk * 2 ** (22 + k) / period) <= 255)
+    return dict(gain_freq=min(round(2**16 * freq), 65535), gain_rate=round(rate * 2 ** (34 - shift) / period),
+                gain_rate_shift=shift, gain_jerk=round(jerk * 2 ** (22 + jerk_shift) / period),
+                gain_jerk_shift=jerk_shift)
+
+
+def test_example_gains_follow_the_placement():
+    print("tracking: the example gains, PERIOD_MAX among them, follow the pole placement formulas")
+    for (period, pole), gains in POLE_GAINS.items():
+        assert placed_gains(period, pole) == gains, (period, pole)
 
 
 def test_pole_placement_settles_steps_as_specified():
