@@ -12,7 +12,7 @@ from .constants import (CYCLES_PER_SAMPLE, FIRST_ACQ_SLOT, LOCK_ACQUIRING, NUM_C
                         NUM_SLOTS, TIME_MASK, UPDATE_EPOCH, guard_rows)
 from .correlator import CORR_OK, correlate
 from .dma import CaseHazard, RingEvent
-from .tracking import (MAX_PASSES, WIN_EMPTY, WIN_SNAPSHOT, PendingHandoff, Prediction, TrackingBank,
+from .tracking import (HANDOFF_PASSES, WIN_EMPTY, WIN_SNAPSHOT, PendingHandoff, Prediction, TrackingBank,
                        propagate, time_reached, wrap)
 
 SECOND = 28_125_000
@@ -840,7 +840,7 @@ class ChipModel:
         state = Prediction(T=toa, F=wrap(freq << 16, 48), W=rate, J=0)
         reference_t = chan.state.T
         count = chan.seq
-        for _ in range(MAX_PASSES + 1):
+        for _ in range(HANDOFF_PASSES):
             state = propagate(state, cfg.period, self.bank.k_const)
             if wrap(state.T - (reference_t + 32 * cfg.period), 54) > 0:
                 count += 1

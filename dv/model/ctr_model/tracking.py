@@ -5,13 +5,15 @@ from dataclasses import dataclass, field, replace
 from .constants import (FLAG_EDGE, FLAG_HANDOFF, FLAG_MEASURED, FLAG_PHASE_VALID, FLAG_RETUNED,
                         LOCK_ACQUIRING, LOCK_COASTING, LOCK_PULL_IN, LOCK_TRACKING, MISS_ABORTED,
                         MISS_ACQUIRING, MISS_EDGE, MISS_LOW_CN0, MISS_NONE, MISS_NOT_SETTLED, TIME_MASK,
-                        UPDATE_EPOCH)
+                        UPDATE_EPOCH, guard_rows)
 from .correlator import CORR_EDGE, CORR_EMPTY, CORR_OK, CORR_UNSETTLED
 from .record import Record
 
 SAMPLE_RATE_INT = 28_125_000
 LEAD = 64
 MAX_PASSES = 255
+HANDOFF_PASSES = 64
+LEAD_STEP = 5
 C_DOPPLER = 109_863_281
 C_RATE = 184_172_677
 TOA_MASK = (1 << 54) - 1
@@ -98,6 +100,7 @@ class WindowPlan:
     generation: int
     handoff: bool = False
     retuned: bool = False
+    unsettled: bool = False
 
 
 def plan_window(state, cfg, epoch):
@@ -124,6 +127,7 @@ class Channel:
     generation: int = 0
     win_handoff: bool = False
     win_retuned: bool = False
+    win_unsettled: bool = False
     pending_handoff: object = None
     window: WindowPlan = None
 
@@ -139,26 +143,45 @@ class TrackingBank:
     def set_carrier(self, carrier_hz):
         self.k_const = carrier_constant(carrier_hz)
 
-    def _next_window(self, chan, cfg, owner, state, epoch, seq, emit_time):
+    def _next_window(self, chan, cfg, owner, state, epoch, seq, emit_time, lead_step=0):
         """Propagate whole periods until a window starts after the slot has settled.
 
-        Every window passed over this way takes a sequence number and yields a miss record.
+        Every window passed over this way takes a sequence number and yields a miss record. An offered
+        acquiring window is tested on its snapshot start, G R samples before the window. After a start
+        the epoch moves by lead_step for each window that cannot settle.
         """
         passes = 0
         skipped = []
-        start, f_epoch, f_start = plan_window(state, cfg, epoch)
-        while not time_reached(start, epoch + settle(cfg.decim)) and passes < MAX_PASSES:
+        handoff_taken = False
+        while True:
+            offered = chan.lock == LOCK_ACQUIRING and chan.pending_handoff is None
+            guard = guard_rows(cfg.decim) if offered else 0
+            window_epoch = (epoch + lead_step * passes) & TIME_MASK
+            start, f_epoch, f_start = plan_window(state, cfg, window_epoch)
+            settled = time_reached(start - guard * cfg.decim, window_epoch + settle(cfg.decim))
+            if settled or passes == MAX_PASSES:
+                break
             skipped.append(self._unsettled_record(chan, owner, state, seq + passes, emit_time, passes))
-            state = propagate(state, cfg.period, self.k_const)
             passes += 1
-            start, f_epoch, f_start = plan_window(state, cfg, epoch)
+
+            # Take a pending hand-off at its own window, else go on by one period
+            handoff = chan.pending_handoff
+            if (chan.lock == LOCK_ACQUIRING and handoff is not None
+                    and handoff.seq == (seq + passes) & 0xFFFFFFFF):
+                state = Prediction(handoff.T, handoff.F, handoff.W, 0)
+                chan.lock = LOCK_PULL_IN
+                chan.hits = 0
+                chan.pending_handoff = None
+                handoff_taken = True
+            else:
+                state = propagate(state, cfg.period, self.k_const)
         acquiring = chan.lock == LOCK_ACQUIRING
         plan = WindowPlan(
-            seq=(seq + passes) & 0xFFFFFFFF, start=start, epoch=epoch & TIME_MASK, length=cfg.offsets + 255,
+            seq=(seq + passes) & 0xFFFFFFFF, start=start, epoch=window_epoch, length=cfg.offsets + 255,
             kind=WIN_EMPTY if acquiring else WIN_TRACK, nco_freq=f_epoch, nco_rate=state.W,
             decim=cfg.decim, centre_freq=f_start, centre_rate=state.W,
             offered=acquiring and chan.pending_handoff is None, cfg=replace(cfg), client=owner,
-            generation=chan.generation,
+            generation=chan.generation, handoff=handoff_taken, unsettled=not settled,
         )
         self.unsettled = skipped
         return state, plan
@@ -186,12 +209,14 @@ class TrackingBank:
         chan.pending_handoff = None
         chan.state = Prediction(T=(64 * cfg.start) & TOA_MASK, F=wrap(cfg.centre_freq << 16, 48),
                                 W=cfg.centre_rate, J=0)
-        chan.state, chan.window = self._next_window(chan, cfg, owner, chan.state, now + LEAD, 0, now)
+        chan.state, chan.window = self._next_window(chan, cfg, owner, chan.state, now + LEAD, 0, now,
+                                                    lead_step=LEAD_STEP)
         chan.seq = chan.window.seq
         chan.window.retuned = False
         chan.window.handoff = False
         chan.win_handoff = False
         chan.win_retuned = False
+        chan.win_unsettled = chan.window.unsettled
         return chan.window
 
     def disable(self, channel):
@@ -206,6 +231,8 @@ class TrackingBank:
         """Take one correlator result; returns the record and the next window (or None)."""
         chan = self.channels[close.channel]
         status = result.status
+        if chan.win_unsettled and status in (CORR_OK, CORR_EDGE):
+            status = CORR_UNSETTLED
         threshold_met = status == CORR_OK and result.cn0 >= cfg.lock_threshold
 
         # Channel disabled while its window was outstanding
@@ -296,10 +323,11 @@ class TrackingBank:
             state = propagate(state, cfg.period, self.k_const)
         chan.state, chan.window = self._next_window(chan, cfg, owner, state, epoch, chan.seq + 1, close.close_time)
         chan.seq = chan.window.seq
-        chan.window.handoff = take_handoff
+        chan.window.handoff = take_handoff or chan.window.handoff
         chan.window.retuned = retuned
-        chan.win_handoff = take_handoff
+        chan.win_handoff = chan.window.handoff
         chan.win_retuned = retuned
+        chan.win_unsettled = chan.window.unsettled
         return record, chan.window
 
     def handoff(self, channel, generation, handoff_time, toa, freq, rate, cfg):
@@ -312,7 +340,7 @@ class TrackingBank:
         state = Prediction(T=toa, F=wrap(freq << 16, 48), W=rate, J=0)
         count = chan.seq
         reference_t = chan.state.T
-        for _ in range(MAX_PASSES + 1):
+        for _ in range(HANDOFF_PASSES):
             state = propagate(state, cfg.period, self.k_const)
             start, _, _ = plan_window(state, cfg, 0)
             later = wrap(state.T - (reference_t + 32 * cfg.period), 54) > 0

@@ -242,3 +242,131 @@ def test_frequency_correction_saturates_at_the_range_end():
     assert correct(Prediction(T=0, F=top - 10, W=0, J=0), 0, 1000, cfg).F == top
     assert correct(Prediction(T=0, F=-top + 10, W=0, J=0), 0, -1000, cfg).F == -top - 1
     assert correct(Prediction(T=0, F=top - 10, W=0, J=0), 0, -1000, cfg).F == top - 10 - 1000 * 65535
+
+
+class _Result:
+    """A correlator result of a window that the tests below feed to the bank."""
+
+    def __init__(self, status, cn0=60 * 256):
+        self.status = status
+        self.cn0 = cn0
+        self.toa = 0
+        self.resid_freq = 0
+        self.angle = 0
+
+
+class _Close:
+    def __init__(self, window, close_time):
+        self.channel = 0
+        self.client = window.client
+        self.seq = window.seq
+        self.close_time = close_time
+        self.nco_freq = self.nco_rate = self.nco_cycles = self.nco_phase = self.nco_sample_time = 0
+
+
+def test_offered_window_settles_on_its_snapshot_start():
+    print("tracking: a cold start tests window 0 on its snapshot start, G R before the window")
+    from ctr_model.constants import MISS_ACQUIRING, guard_rows
+    from ctr_model.tracking import TrackingBank
+    now = 1000
+    for decim, offsets in ((64, 16), (256, 10)):
+        guard = guard_rows(decim)
+        lead = now + 64 + (20 + offsets // 2 + guard) * decim
+        for margin, expected in ((0, 0), (-1, 1)):
+            bank = TrackingBank()
+            cfg = ChannelConfig(decim=decim, offsets=offsets, period=100_000, start=lead + margin)
+            plan = bank.enable(0, cfg, 1, False, now)
+            assert plan.seq == expected and plan.offered
+            assert time_reached(plan.start - guard * decim - 20 * decim, plan.epoch)
+            if expected:
+                assert bank.unsettled[0].miss_reason == MISS_ACQUIRING
+
+        # Warm starts keep the test on the window start
+        bank = TrackingBank()
+        cfg = ChannelConfig(decim=decim, offsets=offsets, period=100_000, start=lead - guard * decim)
+        assert bank.enable(0, cfg, 1, True, now).seq == 0
+
+
+def test_offered_window_after_a_result_keeps_the_epoch_for_the_snapshot():
+    print("tracking: after a result an offered window starts its snapshot epoch no earlier than the update epoch")
+    from ctr_model.constants import UPDATE_EPOCH, guard_rows
+    from ctr_model.correlator import CORR_EMPTY
+    from ctr_model.tracking import TrackingBank
+    decim, offsets = 256, 10
+    guard = guard_rows(decim)
+    cfg = ChannelConfig(decim=decim, offsets=offsets, period=81_408, start=200_000)
+    bank = TrackingBank()
+    first = bank.enable(0, cfg, 1, False, 1000)
+    assert first.seq == 0
+
+    # Close the window so that the next grid window passes only the plain test
+    next_start = first.start + cfg.period
+    for close_time, expected in ((next_start - UPDATE_EPOCH - 20 * decim - guard * decim, 1),
+                                 (next_start - UPDATE_EPOCH - 20 * decim - guard * decim + 1, 2)):
+        bank = TrackingBank()
+        window = bank.enable(0, cfg, 1, False, 1000)
+        _, plan = bank.process(_Result(CORR_EMPTY), _Close(window, close_time), cfg, 1, False)
+        assert plan.seq == expected and plan.offered, (close_time, plan.seq)
+        snapshot_epoch = plan.start - guard * decim - 20 * decim
+        assert time_reached(snapshot_epoch, plan.epoch)
+        assert plan.epoch == close_time + UPDATE_EPOCH
+
+
+def test_start_epoch_moves_with_each_window_that_cannot_settle():
+    print("tracking: the update epoch of a start moves by LEAD_STEP per window that cannot settle")
+    from ctr_model.constants import MISS_NOT_SETTLED
+    from ctr_model.correlator import CORR_OK
+    from ctr_model.tracking import LEAD, LEAD_STEP, MAX_PASSES, TrackingBank
+    now, period, decim, half = 5000, 32768, 64, 8
+    for failing in (1, 54, 55, MAX_PASSES - 1):
+        bank = TrackingBank()
+        limit = now + LEAD + LEAD_STEP * failing + 20 * decim + half * decim
+        cfg = ChannelConfig(decim=decim, offsets=16, period=period, start=limit - failing * period)
+        plan = bank.enable(0, cfg, 0, True, now)
+        assert plan.seq == failing and not plan.unsettled
+        assert plan.epoch == now + LEAD + LEAD_STEP * failing
+        assert len(bank.unsettled) == failing
+
+        # The update of the opened window leaves before its epoch
+        assert 74 + 73 * failing < 16 * (plan.epoch - now)
+
+        # One sample less and the window fails as well
+        bank = TrackingBank()
+        cfg = ChannelConfig(decim=decim, offsets=16, period=period, start=limit - failing * period - 1)
+        assert bank.enable(0, cfg, 0, True, now).seq == failing + 1
+
+    # After MAX_PASSES the next window is opened, marked, and its result read as unsettled
+    bank = TrackingBank()
+    limit = now + LEAD + LEAD_STEP * MAX_PASSES + 20 * decim + half * decim
+    cfg = ChannelConfig(decim=decim, offsets=16, period=period, start=limit - MAX_PASSES * period - 1,
+                        lock_threshold=0)
+    plan = bank.enable(0, cfg, 0, True, now)
+    assert plan.seq == MAX_PASSES and plan.unsettled
+    assert plan.epoch == now + LEAD + LEAD_STEP * MAX_PASSES
+    record, _ = bank.process(_Result(CORR_OK), _Close(plan, plan.start + 20_000), cfg, 0, False)
+    assert record.miss_reason == MISS_NOT_SETTLED and not record.flags & 1
+    assert bank.channels[0].misses == 1
+
+    # The next window is opened normally
+    assert not bank.channels[0].win_unsettled
+
+
+def test_handoff_search_ends_after_handoff_passes():
+    print("tracking: a hand-off is accepted within HANDOFF_PASSES propagations and refused after them")
+    from ctr_model.constants import UPDATE_EPOCH
+    from ctr_model.tracking import HANDOFF_PASSES, TrackingBank
+    period, decim = 32768, 64
+    cfg = ChannelConfig(decim=decim, offsets=16, period=period, start=400_000_000)
+    for periods, accepted in ((HANDOFF_PASSES - 1, True), (HANDOFF_PASSES, False)):
+        bank = TrackingBank()
+        window = bank.enable(0, cfg, 0, False, 1000)
+        chan = bank.channels[0]
+        outstanding = chan.state.T >> 6
+
+        # The peak lies so many periods before the outstanding window, and window seq + 1 is the first after H
+        toa = 64 * (outstanding - periods * period)
+        handoff_time = outstanding + period - 8 * decim - UPDATE_EPOCH - 20 * decim - 100
+        seq = bank.handoff(0, chan.generation, handoff_time, toa, 0, 0, cfg)
+        assert (seq is not None) == accepted, periods
+        if accepted:
+            assert seq == window.seq + 1
