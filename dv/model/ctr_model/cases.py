@@ -10,7 +10,8 @@ import numpy as np
 from scipy.optimize import brentq
 
 from . import regs
-from .constants import SAMPLE_RATE, hz_per_s_to_rate_word, hz_to_freq_word
+from .constants import (CYCLES_PER_SAMPLE, MISS_ACQUIRING, MISS_NOT_SETTLED, SAMPLE_RATE, UPDATE_EPOCH, guard_rows,
+                        hz_per_s_to_rate_word, hz_to_freq_word)
 from .dma import CaseHazard, run_rings
 from .fixed import ChipModel
 from .scenario import (BurstSource, LinearTrajectory, OrbitTrajectory, Orbit, Receiver, Scenario,
@@ -341,6 +342,88 @@ def check_crossing(case, model, sources, spec, log):
         raise CaseCheckFailed(f"rms Doppler error {error:.2f} Hz is not well below the change {change:.2f} Hz")
 
 
+def check_capture(case, model, spec, log):
+    """The first offer of a channel after a time is captured behind a full correlator.
+
+    Every offered window of the channel must put its snapshot epoch at least UPDATE_EPOCH after the
+    close that produced the offer, which is the bound that lets the offer reach the scheduler in time.
+    The close before the captured offer must meet the tracking load that the case is built for.
+    """
+    channel, after = spec["channel"], spec["after"]
+    offers = [(time, plan) for time, number, plan in model.plans if number == channel and plan.offered]
+    for time, plan in offers:
+        decim = plan.decim
+        snapshot_epoch = plan.start - (guard_rows(decim) + 20) * decim
+        if snapshot_epoch - plan.epoch < 0:
+            raise CaseCheckFailed(f"window {plan.seq} of channel {channel} puts its snapshot epoch "
+                                  f"{plan.epoch - snapshot_epoch} samples before its update epoch")
+    skipped = [item for item in model.epoch_skips if item[1] == channel]
+    if skipped:
+        raise CaseCheckFailed(f"channel {channel}: capture skipped for its epoch at windows "
+                              f"{[seq for _, _, seq in skipped]}")
+    later = [(time, plan) for time, plan in offers if time >= after]
+    if not later:
+        raise CaseCheckFailed(f"channel {channel} offers no window after sample {after}")
+    time, plan = later[0]
+    captured = [item for item in model.captures if item[1] == channel and item[2] == plan.seq]
+    if not captured:
+        raise CaseCheckFailed(f"channel {channel}: window {plan.seq}, the first offered after {after}, "
+                              f"is not captured")
+
+    # Show the load that the offer waited behind
+    close = time - 1
+    tracking = sorted(record.close_time for record in model.records
+                      if record.channel != channel and record.miss_reason != MISS_ACQUIRING and not record.unsettled
+                      and 0 <= close - record.close_time <= spec.get("closes_within", 64))
+    verifying = [job.channel for job in model.finished
+                 if job.verify and job.formed is not None
+                 and job.valid[1] // CYCLES_PER_SAMPLE <= (tracking[0] if tracking else close)
+                 <= job.formed[0] // CYCLES_PER_SAMPLE]
+    margin = plan.start - (guard_rows(plan.decim) + 20) * plan.decim - close
+    log(f"case: channel {channel} window {plan.seq} captured, offered after the close at {close} behind "
+        f"{len(tracking)} tracking closes and the verification of channels {verifying}; its snapshot epoch "
+        f"is {margin} samples after that close ({UPDATE_EPOCH} at the least)")
+    if len(tracking) < spec.get("tracking_closes", 16):
+        raise CaseCheckFailed(f"only {len(tracking)} tracking windows close just before the close at {close}")
+    if spec.get("verification", True) and not verifying:
+        raise CaseCheckFailed(f"no verification job runs when the tracking windows close before {close}")
+
+
+def check_refill(case, model, spec, log):
+    """The first window opened after a start has its update in time and its slot refilled, or is marked."""
+    channel, passes = spec["channel"], spec["passes"]
+    enable = next(item for item in case["channels"] if item["channel"] == channel).get("enable_at", 16)
+    now = enable - 1
+    unsettled = [record for record in model.records if record.channel == channel and record.unsettled]
+    opened = [(time, plan) for time, number, plan in model.plans if number == channel]
+    if not opened:
+        raise CaseCheckFailed(f"channel {channel} opens no window")
+    _, plan = opened[0]
+    before = [record for record in unsettled if record.seq < plan.seq]
+    if len(before) != passes or plan.seq != passes:
+        raise CaseCheckFailed(f"channel {channel}: {len(before)} windows cannot settle after the start, "
+                              f"the case needs {passes}")
+    decim = plan.decim
+    leaves = 74 + 73 * passes
+    if leaves >= CYCLES_PER_SAMPLE * (plan.epoch - now):
+        raise CaseCheckFailed(f"channel {channel}: the update of window {plan.seq} leaves {leaves} cycles "
+                              f"after the start, at or after its epoch {plan.epoch - now} samples later")
+    refilled = plan.start - plan.epoch >= 20 * decim
+    record = next(record for record in model.records if record.channel == channel and record.seq == plan.seq)
+    marked = record.miss_reason == MISS_NOT_SETTLED and not record.flags & 1
+    log(f"case: channel {channel} opens window {plan.seq} after {passes} that cannot settle, epoch "
+        f"{plan.epoch - now} samples after the start, the update leaves after {leaves / CYCLES_PER_SAMPLE:.0f}, "
+        f"the window starts {plan.start - plan.epoch} samples after the epoch, "
+        f"{'marked unsettled' if marked else 'measured' if record.flags & 1 else 'a miss'}")
+    if spec.get("marked", False) != plan.unsettled:
+        raise CaseCheckFailed(f"channel {channel}: window {plan.seq} is {'' if plan.unsettled else 'not '}marked")
+    if not (refilled or marked):
+        raise CaseCheckFailed(f"channel {channel}: window {plan.seq} starts before its slot has refilled and "
+                              f"is not marked")
+    if refilled and not plan.unsettled and not record.flags & 1:
+        raise CaseCheckFailed(f"channel {channel}: refilled window {plan.seq} is not measured")
+
+
 def signed32(value):
     value &= 0xFFFFFFFF
     return value - (1 << 32) if value >> 31 else value
@@ -376,6 +459,10 @@ def run_case(case, build="default", log=print):
     for spec in case.get("expect", []):
         if spec["kind"] == "doppler_crossing":
             check_crossing(case, model, sources, spec, log)
+        elif spec["kind"] == "capture":
+            check_capture(case, model, spec, log)
+        elif spec["kind"] == "refill":
+            check_refill(case, model, spec, log)
         else:
             raise ValueError(f"unknown check {spec['kind']}")
 

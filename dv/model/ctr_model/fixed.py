@@ -28,6 +28,7 @@ HANDOFF_TRACK_JOBS = 48
 HANDOFF_STEPS = 4
 REPORT_STEPS = 8
 NOW_SLACK = 2
+OFFER_QUEUE_DEPTH = 8
 
 
 @dataclass
@@ -201,6 +202,11 @@ class ChipModel:
         self.timers = []
         self.timer_count = 0
         self.skips = [0] * NUM_CLIENTS
+        self.offer_times = [[] for _ in range(NUM_CLIENTS)]
+        self.queue_doubt = []
+        self.captures = []
+        self.plans = []
+        self.epoch_skips = []
         self.waiting = [[] for _ in range(NUM_CLIENTS)]
         self.snapshots = {}
         self.last_close = [None] * NUM_CHANNELS
@@ -266,6 +272,8 @@ class ChipModel:
             return (report.handoff_seq if report else 0), 0xFFFFFFFF
         if offset == regs.SET_RESULT:
             return 0, 0xFFFFFFFF
+        if offset == regs.OFFER_SKIPS:
+            return self._offer_skips(time, client), 0xFFFFFFFF
         for k in range(8):
             peak = report.peaks[k] if report and k < len(report.peaks) else None
             if offset == regs.peak_pos(k):
@@ -273,6 +281,20 @@ class ChipModel:
             if offset == regs.peak_value(k):
                 return peak.value if peak else 0, 0xFFFFFFFF
         raise ValueError(f"model does not predict client register {offset:#x}")
+
+    def _offer_skips(self, time, client):
+        """Skipped offers of a client, counted when the scheduler takes each offer.
+
+        An offer reaches the scheduler up to UPDATE_EPOCH after the model places it, so a read must
+        keep clear of the offers before it. The model has no offer queue, so a read after a burst of
+        more offers than the queue holds is not predicted.
+        """
+        for when in self.offer_times[client]:
+            if 0 <= wrap(time - when, 48) <= UPDATE_EPOCH + CLOSE_LEEWAY:
+                raise CaseHazard(f"OFFER_SKIPS read at {time} meets an offer of client {client} at {when}")
+        if self.queue_doubt:
+            raise CaseHazard(f"offers at {self.queue_doubt[0]} may overflow the scheduler's offer queue")
+        return self.skips[client] & 0xFFFF
 
     def _check_quiet(self, time, channel):
         """A status read must not meet a window result or a hand-off of the channel."""
@@ -430,6 +452,7 @@ class ChipModel:
         window.close_time = close.close_time
 
     def _open_track(self, time, channel, plan):
+        self.plans.append((time, channel, plan))
         slot = self.slots[channel]
         slot.update(NcoUpdate(plan.epoch, plan.nco_freq, plan.nco_rate, plan.decim))
         close = Close(slot=channel, channel=channel, client=plan.client, seq=plan.seq, generation=plan.generation,
@@ -486,6 +509,10 @@ class ChipModel:
         cfg = self.active[channel]
         client = plan.client
         job = self.jobs.get(channel)
+        self.offer_times[client].append(time)
+        recent = [when for times in self.offer_times for when in times if 0 <= time - when <= UPDATE_EPOCH]
+        if len(recent) > OFFER_QUEUE_DEPTH:
+            self.queue_doubt.append(time)
 
         # An offer must not meet the report of a result of its client, which frees buffers and the channel
         meets = []
@@ -572,8 +599,10 @@ class ChipModel:
         if abs(wrap(epoch - time, 48)) < 2 * CLOSE_LEEWAY:
             raise CaseHazard(f"snapshot epoch {epoch} of channel {job.channel} meets its offer at {time}")
         if time_reached(time, epoch):
-            self.skips[job.client] += 1
+            self.skips[plan.client] += 1
+            self.epoch_skips.append((time, job.channel, plan.seq))
             return
+        self.captures.append((time, job.channel, plan.seq, job.burst, epoch))
         freq = wrap(plan.centre_freq + ((plan.centre_rate * wrap(epoch - start, 48)) >> 32), 32)
         self.slots[job.slot].update(NcoUpdate(epoch, freq, plan.centre_rate, decim))
         cfg = replace(plan.cfg, offsets=64)

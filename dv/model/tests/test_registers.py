@@ -115,3 +115,17 @@ def test_irq_threshold_within_ring_size():
     assert rings.apply(RingEvent(0, 1, "size", 5)) is True
     assert rings.rings[1].irq_threshold == 32
     assert rings.rings[0].irq_threshold == 1
+
+
+def test_offer_skips_reads_the_count_of_its_own_client():
+    print("registers: OFFER_SKIPS gives the client's skipped offers, clear of the offers before the read")
+    import pytest
+    from ctr_model.dma import CaseHazard
+    chip = model()
+    chip.skips = [3, 0x1_0005, 0, 0]
+    chip.offer_times[1].append(10_000)
+    assert chip.apb_read(30_000, regs.client_page(0) + regs.OFFER_SKIPS, 0) == (3, 0xFFFFFFFF)
+    assert chip.apb_read(30_000, regs.client_page(1) + regs.OFFER_SKIPS, 0) == (5, 0xFFFFFFFF)
+    with pytest.raises(CaseHazard):
+        chip.apb_read(12_000, regs.client_page(1) + regs.OFFER_SKIPS, 0)
+    assert chip.apb_write(0, regs.client_page(1) + regs.OFFER_SKIPS, 0, 0) is False
