@@ -28,7 +28,7 @@ HANDOFF_TRACK_JOBS = 48
 HANDOFF_STEPS = 4
 REPORT_STEPS = 8
 NOW_SLACK = 2
-OFFER_QUEUE_DEPTH = 8
+OFFER_QUEUE_DEPTH = 24
 
 
 @dataclass
@@ -532,6 +532,7 @@ class ChipModel:
         if job is not None and job.state == "collecting" and job.generation != plan.generation:
             if job.capture_open:
                 self.skips[client] += 1
+                self._wait(client, channel, plan.generation)
                 return
             self._free_job(job)
             job = None
@@ -559,14 +560,19 @@ class ChipModel:
                                  f"acquisition report of channel {meets[0]} can free some")
         if buffers is None:
             self.skips[client] += 1
-            if all(entry[0] != channel for entry in waiting):
-                waiting.append((channel, plan.generation))
+            self._wait(client, channel, plan.generation)
             return
         waiting[:] = [entry for entry in waiting if entry[0] != channel]
         job = AcqJob(channel, client, plan.generation, bursts, buffers, free[0])
         self.slot_client[job.slot] = client
         self.jobs[channel] = job
         self._capture(time, job, plan)
+
+    def _wait(self, client, channel, generation):
+        waiting = self.waiting[client]
+        waiting[:] = [entry for entry in waiting if entry[1] == self.bank.channels[entry[0]].generation]
+        if all(entry[0] != channel for entry in waiting):
+            waiting.append((channel, generation))
 
     def _reserve(self, client, count):
         in_use = self._buffers_in_use(client)

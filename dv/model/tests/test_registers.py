@@ -129,3 +129,17 @@ def test_offer_skips_reads_the_count_of_its_own_client():
     with pytest.raises(CaseHazard):
         chip.apb_read(12_000, regs.client_page(1) + regs.OFFER_SKIPS, 0)
     assert chip.apb_write(0, regs.client_page(1) + regs.OFFER_SKIPS, 0, 0) is False
+
+
+def test_offer_meeting_an_open_older_collection_waits():
+    print("registers: an offer skipped for an older collection's open capture counts and makes its channel wait")
+    from ctr_model.fixed import AcqJob
+    from ctr_model.tracking import WindowPlan
+    chip = model()
+    chip.bank.channels[6].generation = 3
+    chip.jobs[6] = AcqJob(channel=6, client=0, generation=2, bursts=1, buffers=[24], slot=24, capture_open=True)
+    plan = WindowPlan(seq=5, start=40_000, epoch=30_000, length=271, kind=1, nco_freq=0, nco_rate=0, decim=64,
+                      centre_freq=0, centre_rate=0, offered=True, cfg=regs.ChannelConfig(), client=0, generation=3)
+    chip._offer(20_000, 6, plan)
+    assert chip.skips[0] == 1 and chip.waiting[0] == [(6, 3)]
+    assert chip.jobs[6].generation == 2
