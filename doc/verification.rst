@@ -419,10 +419,9 @@ records differ between builds.
    * - ``axi_backpressure``
      - Per-ring backpressure within the stall bound
    * - ``lock_loss_reacquisition``
-     - Loss of lock after a fade and reacquisition. The stream ends 1,500
-       samples after the record of the hand-off window, the first in
-       pull-in, because the run held no later record. The noise is drawn as
-       for the longer run that the case was tuned on.
+     - Loss of lock after a fade and reacquisition. The hand-off window is
+       the first in pull-in, and the stream ends 1,500 samples after the
+       record of the window after it, which is back in tracking.
    * - ``cold_acquisition``
      - Cold acquisition of a single burst ending in tracking
    * - ``combine_edge_rows``
@@ -448,7 +447,9 @@ records differ between builds.
      - Warm start 400 Hz and 300 Hz/s off the truth with the pole-0.5 gains
    * - ``track_freq_step``, ``track_rate_step``
      - A 60 Hz Doppler step and a 400 Hz/s rate step at the shortest period
-       with the pole-0.5 gains, at 66 dB-Hz
+       with the pole-0.5 gains, at 66 dB-Hz. The step lies at sample
+       127,500, after the end of burst 3 and before the preamble of burst 4
+       (bursts counted from 0), so window 4 is the first to see it.
    * - ``track_rate_limit``
      - The largest gains drive the rate and jerk words to their limits,
        which the records' Doppler rate shows without a wrap. The stream
@@ -457,16 +458,48 @@ records differ between builds.
    * - ``track_low_cn0``
      - 20 dB-Hz with a 15 dB-Hz lock threshold, so noise peaks bring large
        residual frequencies, with the pole-0.9 gains
+   * - ``capture_behind_tracking_load``
+     - A cold channel at *R* = 256 whose windows close 15 samples after
+       those of 22 tracking channels with 64 offsets, while another
+       channel's four noise peaks are verified, so its offer waits behind a
+       verification and 22 tracking jobs. Its period leaves the next grid
+       window 82 samples past the earliest settled start of a tracking
+       window. The first window it offers once its client gets a slot must
+       be captured. The preparation fails unless that offer follows the
+       load and every snapshot epoch of the channel is no earlier than its
+       window's update epoch, and the testbench compares the acquisition
+       registers and ``OFFER_SKIPS`` of the two acquiring clients.
+   * - ``refill_after_enable``
+     - Three warm starts whose ``START`` lies 255 periods before their
+       window 255, so 255 windows cannot settle. The first channel's window
+       255 starts exactly settle(*R*) after its moved update epoch and is
+       measured. The second channel's window starts one sample earlier, and
+       the third's settle(*R*) after the unmoved epoch, where its slot would
+       lack most of its refill. Both are opened after ``MAX_PASSES`` and
+       marked, and their records are misses with ``MISS_NOT_SETTLED``. The
+       preparation fails unless the counts, the update time and the marks
+       are as stated.
 
-Some predictor checks need more windows than a top-level run can take, so
-they run as reference model self-tests (``make test-model``) on the model's
-own predictor arithmetic, which the cases above tie to the design bit for
-bit:
+Some checks need more windows than a top-level run can take, or test a rule
+on both sides of its limit, so they run as reference model self-tests
+(``make test-model``) on the model's own arithmetic, which the cases above tie
+to the design bit for bit:
 
 * the settling of a frequency step and a rate step within the periods of
-  the tracking chapter's pole table, for its four examples, at the shortest
-  period, at 281,250 samples and at the longest period of 2\ :sup:`31` - 1
-  samples,
+  the tracking chapter's pole table, for its examples at the shortest
+  period and at 281,250 samples and for pole 0 at ``PERIOD_MAX``
+  (28,125,000 samples), the longest period that ``PERIOD`` takes, with the
+  gains of each computed by the placement formulas,
+* the settling test of an offered acquiring window on its snapshot start,
+  after a cold start and after a result, at *R* = 64 and 256, on both sides
+  of the limit,
+* the update epoch of a start after 1, 54, 55 and 254 windows that cannot
+  settle, and the marked window after ``MAX_PASSES``, whose result is read
+  as unsettled,
+* the hand-off search, accepted after ``HANDOFF_PASSES`` propagations and
+  refused after one more,
+* the write rules of ``PERIOD``, ``ACQ`` and ``IRQ_THRESHOLD``, and the
+  clamp of the threshold by a smaller ring,
 * the limits of *F* and *W* in propagation and of *F*, *W*, *J* and the rate
   and jerk corrections in a measurement, on both sides,
 * the guard rows against the largest row shift of any bin inside the Doppler

@@ -107,3 +107,33 @@ def test_crossing_check_fails_without_a_crossing():
     case["expect"] = [{"kind": "doppler_crossing", "channel": case["channels"][0]["channel"], "source": source}]
     with pytest.raises(CaseCheckFailed):
         run_case(case, log=lambda *args: None)
+
+
+def test_capture_check_needs_the_load_and_the_capture(monkeypatch):
+    print("cases: the capture check stops a case without its tracking load or whose window is skipped")
+    from ctr_model.cases import CaseCheckFailed
+    from ctr_model import tracking
+    case = load_case("capture_behind_tracking_load")
+    case["channels"] = [item for item in case["channels"] if item["channel"] >= 12]
+    with pytest.raises(CaseCheckFailed, match="tracking windows close"):
+        run_case(case, log=lambda *args: None)
+
+    # Without the snapshot guard in the settling test the window after the load is skipped for its epoch
+    monkeypatch.setattr(tracking, "guard_rows", lambda decim: 0)
+    case = load_case("capture_behind_tracking_load")
+    case["events"] = [event for event in case["events"] if event["kind"] == "mgmt"]
+    with pytest.raises(CaseCheckFailed, match="snapshot epoch"):
+        run_case(case, log=lambda *args: None)
+
+
+def test_refill_check_needs_the_most_passes_and_the_mark():
+    print("cases: the refill check stops a case with fewer windows that cannot settle or a wrong mark")
+    from ctr_model.cases import CaseCheckFailed
+    case = load_case("refill_after_enable")
+    case["channels"][0]["start"] += 32768
+    with pytest.raises(CaseCheckFailed, match="cannot settle"):
+        run_case(case, log=lambda *args: None)
+    case = load_case("refill_after_enable")
+    case["expect"][1]["marked"] = False
+    with pytest.raises(CaseCheckFailed, match="marked"):
+        run_case(case, log=lambda *args: None)

@@ -213,7 +213,7 @@ def placed_gains(period, pole):
 
 
 def test_example_gains_follow_the_placement():
-    print("tracking: the example gains, PERIOD_MAX among them, follow the pole placement formulas")
+    print("tracking: the example gains and those at PERIOD_MAX follow the pole placement formulas")
     for (period, pole), gains in POLE_GAINS.items():
         assert placed_gains(period, pole) == gains, (period, pole)
 
