@@ -12,7 +12,7 @@ from .constants import (CYCLES_PER_SAMPLE, FIRST_ACQ_SLOT, LOCK_ACQUIRING, NUM_C
                         NUM_SLOTS, TIME_MASK, UPDATE_EPOCH, guard_rows)
 from .correlator import CORR_OK, correlate
 from .dma import CaseHazard, RingEvent
-from .tracking import (MAX_PASSES, WIN_EMPTY, WIN_SNAPSHOT, PendingHandoff, Prediction, TrackingBank,
+from .tracking import (HANDOFF_PASSES, WIN_EMPTY, WIN_SNAPSHOT, PendingHandoff, Prediction, TrackingBank,
                        propagate, time_reached, wrap)
 
 SECOND = 28_125_000
@@ -28,6 +28,7 @@ HANDOFF_TRACK_JOBS = 48
 HANDOFF_STEPS = 4
 REPORT_STEPS = 8
 NOW_SLACK = 2
+OFFER_QUEUE_DEPTH = 24
 
 
 @dataclass
@@ -201,6 +202,11 @@ class ChipModel:
         self.timers = []
         self.timer_count = 0
         self.skips = [0] * NUM_CLIENTS
+        self.offer_times = [[] for _ in range(NUM_CLIENTS)]
+        self.queue_doubt = []
+        self.captures = []
+        self.plans = []
+        self.epoch_skips = []
         self.waiting = [[] for _ in range(NUM_CLIENTS)]
         self.snapshots = {}
         self.last_close = [None] * NUM_CHANNELS
@@ -266,6 +272,8 @@ class ChipModel:
             return (report.handoff_seq if report else 0), 0xFFFFFFFF
         if offset == regs.SET_RESULT:
             return 0, 0xFFFFFFFF
+        if offset == regs.OFFER_SKIPS:
+            return self._offer_skips(time, client), 0xFFFFFFFF
         for k in range(8):
             peak = report.peaks[k] if report and k < len(report.peaks) else None
             if offset == regs.peak_pos(k):
@@ -273,6 +281,20 @@ class ChipModel:
             if offset == regs.peak_value(k):
                 return peak.value if peak else 0, 0xFFFFFFFF
         raise ValueError(f"model does not predict client register {offset:#x}")
+
+    def _offer_skips(self, time, client):
+        """Skipped offers of a client, counted when the scheduler takes each offer.
+
+        An offer reaches the scheduler up to UPDATE_EPOCH after the model places it, so a read must
+        keep clear of the offers before it. The model has no offer queue, so a read after a burst of
+        more offers than the queue holds is not predicted.
+        """
+        for when in self.offer_times[client]:
+            if 0 <= wrap(time - when, 48) <= UPDATE_EPOCH + CLOSE_LEEWAY:
+                raise CaseHazard(f"OFFER_SKIPS read at {time} meets an offer of client {client} at {when}")
+        if self.queue_doubt:
+            raise CaseHazard(f"offers at {self.queue_doubt[0]} may overflow the scheduler's offer queue")
+        return self.skips[client] & 0xFFFF
 
     def _check_quiet(self, time, channel):
         """A status read must not meet a window result or a hand-off of the channel."""
@@ -340,6 +362,8 @@ class ChipModel:
             return RingEvent(time, client, "enable", data & 1)
         if offset == regs.RING_TAIL:
             return RingEvent(time, client, "tail", data)
+        if offset == regs.IRQ_THRESHOLD:
+            return RingEvent(time, client, "threshold", data)
         return offset in CLIENT_RW
 
     def _channel_write(self, time, channel, offset, data):
@@ -428,6 +452,7 @@ class ChipModel:
         window.close_time = close.close_time
 
     def _open_track(self, time, channel, plan):
+        self.plans.append((time, channel, plan))
         slot = self.slots[channel]
         slot.update(NcoUpdate(plan.epoch, plan.nco_freq, plan.nco_rate, plan.decim))
         close = Close(slot=channel, channel=channel, client=plan.client, seq=plan.seq, generation=plan.generation,
@@ -484,6 +509,10 @@ class ChipModel:
         cfg = self.active[channel]
         client = plan.client
         job = self.jobs.get(channel)
+        self.offer_times[client].append(time)
+        recent = [when for times in self.offer_times for when in times if 0 <= time - when <= UPDATE_EPOCH]
+        if len(recent) > OFFER_QUEUE_DEPTH:
+            self.queue_doubt.append(time)
 
         # An offer must not meet the report of a result of its client, which frees buffers and the channel
         meets = []
@@ -503,6 +532,7 @@ class ChipModel:
         if job is not None and job.state == "collecting" and job.generation != plan.generation:
             if job.capture_open:
                 self.skips[client] += 1
+                self._wait(client, channel, plan.generation)
                 return
             self._free_job(job)
             job = None
@@ -530,14 +560,19 @@ class ChipModel:
                                  f"acquisition report of channel {meets[0]} can free some")
         if buffers is None:
             self.skips[client] += 1
-            if all(entry[0] != channel for entry in waiting):
-                waiting.append((channel, plan.generation))
+            self._wait(client, channel, plan.generation)
             return
         waiting[:] = [entry for entry in waiting if entry[0] != channel]
         job = AcqJob(channel, client, plan.generation, bursts, buffers, free[0])
         self.slot_client[job.slot] = client
         self.jobs[channel] = job
         self._capture(time, job, plan)
+
+    def _wait(self, client, channel, generation):
+        waiting = self.waiting[client]
+        waiting[:] = [entry for entry in waiting if entry[1] == self.bank.channels[entry[0]].generation]
+        if all(entry[0] != channel for entry in waiting):
+            waiting.append((channel, generation))
 
     def _reserve(self, client, count):
         in_use = self._buffers_in_use(client)
@@ -570,8 +605,10 @@ class ChipModel:
         if abs(wrap(epoch - time, 48)) < 2 * CLOSE_LEEWAY:
             raise CaseHazard(f"snapshot epoch {epoch} of channel {job.channel} meets its offer at {time}")
         if time_reached(time, epoch):
-            self.skips[job.client] += 1
+            self.skips[plan.client] += 1
+            self.epoch_skips.append((time, job.channel, plan.seq))
             return
+        self.captures.append((time, job.channel, plan.seq, job.burst, epoch))
         freq = wrap(plan.centre_freq + ((plan.centre_rate * wrap(epoch - start, 48)) >> 32), 32)
         self.slots[job.slot].update(NcoUpdate(epoch, freq, plan.centre_rate, decim))
         cfg = replace(plan.cfg, offsets=64)
@@ -838,7 +875,7 @@ class ChipModel:
         state = Prediction(T=toa, F=wrap(freq << 16, 48), W=rate, J=0)
         reference_t = chan.state.T
         count = chan.seq
-        for _ in range(MAX_PASSES + 1):
+        for _ in range(HANDOFF_PASSES):
             state = propagate(state, cfg.period, self.bank.k_const)
             if wrap(state.T - (reference_t + 32 * cfg.period), 54) > 0:
                 count += 1
