@@ -160,8 +160,14 @@ In the cycle in which the NCO update would be sent, the scheduler checks the
 epoch. If the present time has reached *E* (``time_reached(now, E)``), the
 capture is skipped and counted, and the job stays at burst *k* for the
 channel's next window. Otherwise the update is sent in that cycle and the
-window is opened after it. While a job's capture is open, further offers of
-that channel are skipped and counted.
+window is opened after it. The bank offers a window only when the
+snapshot's epoch is at least ``OFFER_MARGIN`` samples (512 cycles) after the
+epoch of the bank's own update, and an offer is decided in fewer cycles than
+that. So the check can fire only when the bank's update was late itself, or
+for a window that the bank opened after ``MAX_PASSES`` windows that could not
+settle.
+While a job's capture is open, further offers of that channel are skipped and
+counted.
 
 The tracking bank offers a window only if its snapshot start (*S* - *G* ×
 *R*) passes the bank's settling test, so *E* is never earlier than the update

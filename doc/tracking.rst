@@ -106,6 +106,8 @@ The constants are:
      - 64
    * - ``LEAD_STEP``
      - 5 input samples
+   * - ``OFFER_MARGIN``
+     - 32 input samples
    * - *K*
      - min(floor(*fs* 2\ :sup:`32` / *f*\ :sub:`c`), 2\ :sup:`31` - 1)
    * - ``C_DOPPLER``
@@ -528,13 +530,14 @@ the window and its NCO update are:
 
 .. code-block:: text
 
-   E      = close.close_time + EPOCH            update epoch after a result
+   E      = close.close_time + EPOCH + LEAD_STEP * p     after a result
    start  = ((T' + 32) >> 6) - h * R            mod 2^48
    Tn     = T' >> 6
    fE     = wrap48(F' - ((W' * sat32(s48(Tn - E))) >> 16))
    fS     = wrap48(F' - ((W' * sat32(s48(Tn - start))) >> 16))
 
-The time from *E* to the window is limited to 2\ :sup:`31` - 1 samples in
+Here *p* counts the windows of this result that could not settle before the
+one being built, from 0 (see below). The time from *E* to the window is limited to 2\ :sup:`31` - 1 samples in
 *fE*. With a period of more than about 2\ :sup:`31` samples and a rate that
 is not zero, the NCO frequency at the window then differs from *F'*.
 
@@ -544,34 +547,39 @@ is not offered because a hand-off is pending, that is ``start``. For an
 acquiring window that is offered on ``acq_window_o`` (see below), it is the
 start of the scheduler's snapshot of that window, which begins *G* *R*
 samples earlier, with *G* = ``guard_rows(R)`` the guard rows of the search
-(``ctr_pkg``, from 10 to 36). Let *G* = 0 for the other windows. If
+(``ctr_pkg``, from 10 to 36), and the snapshot's own update must also come
+at least *A* = ``OFFER_MARGIN`` samples after *E*. Let *G* = *A* = 0 for the
+other windows. If
 
 .. code-block:: text
 
-   time_reached(start - G * R, E + settle(R))
+   time_reached(start - G * R, E + settle(R) + A)
 
 is false, the window would start before the slot has settled after the
-update, so it cannot be captured. It is not opened, but it still counts as a
+update, or too close to it for the scheduler, so it cannot be captured. It is not opened, but it still counts as a
 window of the channel: it takes the next sequence number and yields a miss
 record (see "Windows that cannot settle"). The state is then propagated by
 one more period (*s* = *P*) and the test is repeated for the following
 window, with its own *G*. If a hand-off is still pending and ``seq_h``
 equals the sequence number of that following window, the hand-off is taken
-there instead, as above. After a result, *E* stays the same for every
-window of the loop. After a start it moves by ``LEAD_STEP`` for each window
-that could not settle (see "Enable and disable").
+there instead, as above. *E* moves by ``LEAD_STEP`` for each window that
+could not settle, after a result as after a start (see "Enable and
+disable"), because the datapath takes 73 cycles to test each further window,
+less than the 80 cycles by which the epoch moves.
 
 After ``MAX_PASSES`` windows that cannot settle, the next window is opened
 where it is, even if it fails the test as well. It then carries
 ``win_unsettled``, so its result is read as unsettled and its record is never
 reported as measured. This happens only when a start names a ``START`` more
-than 255 periods in the past.
+than 255 periods in the past, and again after the result of such a window
+while its grid is still more than 255 periods behind.
 
 Because an offered window passes the test on its snapshot start, the
-snapshot's own update epoch, 20 *R* before the snapshot start, is never
-earlier than *E*. The scheduler therefore has as long to retune its slot for
-the snapshot as the bank has to retune the channel's slot, and the offer
-leaves the bank in the same cycle as the channel's NCO update.
+snapshot's own update epoch, 20 *R* before the snapshot start, is at least
+``OFFER_MARGIN`` samples (512 cycles) after *E*. The offer leaves the bank in
+the same cycle as the channel's NCO update, so whenever that update is in
+time the scheduler has at least 512 cycles to decide the offer and send the
+snapshot's update.
 
 The window descriptor has ``slot`` = ``channel`` = ``buffer`` = *c*,
 ``client`` = ``chan_owner_i[c]``, ``generation`` = the new generation,
@@ -765,17 +773,17 @@ from 0 over the windows that cannot settle, is
 
    E(p) = now_i + LEAD + LEAD_STEP * p
 
-because the datapath takes 73 cycles, less than ``LEAD_STEP`` samples, to
-test each further window. So the update of the window that is opened always
-leaves the bank at least 58 samples before its epoch, and the slot has
-settle(*R*) samples to refill after it. Window 0 is captured when
+So the update of the window that is opened always leaves the bank at least
+58 samples before its epoch, and the slot has settle(*R*) samples to refill
+after it. Window 0 is captured when
 
 .. code-block:: text
 
-   time_reached(START - h R - G R, now_i + LEAD + settle(R))
+   time_reached(START - h R - G R, now_i + LEAD + settle(R) + A)
 
-that is, when ``START`` is at least (20 + *h* + *G*) *R* + 64 input samples
-after ``now_i``, with *G* as in "Next window" (0 for a warm start).
+with *G* and *A* as in "Next window", that is, when ``START`` is at least
+(20 + *h*) *R* + 64 input samples after ``now_i`` for a warm start and
+(20 + *h* + *G*) *R* + 96 for a cold start.
 Otherwise it cannot settle and yields its miss record with sequence number
 0, and the channel goes on by whole periods as for any window, so the first
 window that is opened has the next free sequence number.
@@ -843,10 +851,10 @@ Update timing
 
 The NCO update of a window must reach the channelizer before the frame of
 its epoch sample *E*. After a result, *E* is ``EPOCH`` samples (65,536
-cycles) after ``close_time``. The table gives the worst time from
-``close_time`` to the update when the 24 tracking windows close together, a
-verification job has just started on the correlator and hand-off searches
-are in place.
+cycles) after ``close_time`` for the first window of the loop. The table gives
+the worst time from the frame of ``close_time`` to the update when the 24
+tracking windows close together, a verification job has just started on the
+correlator and hand-off searches are in place.
 
 .. list-table::
    :header-rows: 1
@@ -855,43 +863,57 @@ are in place.
    * - Step
      - Cycles
      - Total
-   * - Close event leaves the window capture (both lanes past
-       ``close_time``, at most 256 samples)
-     - 4,096
-     - 4,096
-   * - One verification job ahead, then the 24 tracking jobs
-     - 2,052 + 24 × 2,048
-     - 55,300
+   * - Close event leaves the window capture
+     - (256 + 32) × 16 + 64
+     - 4,672
+   * - One verification job, then the 24 tracking jobs
+     - 25 × 1,485
+     - 41,797
    * - Result stream held by at most two hand-off searches
      - 2 × 4,696
-     - 64,692
-   * - Datapath with at most 3 windows that cannot settle
-     - 74 + 3 × 73
-     - 64,985
+     - 51,189
+   * - Last result taken, then the datapath
+     - 24 + 74
+     - 51,287
 
-So every update leaves at least 551 cycles before its epoch. The terms are
-bounded as follows.
+So the update of the first window of a loop leaves at least 14,249 cycles
+before its epoch. Each window that cannot settle adds 73 cycles and moves *E*
+by ``LEAD_STEP`` samples (80 cycles), so the margin only grows with the
+number of windows tested. The terms are bounded as follows.
 
+* A close waits until the other lane is past its ``close_time``. That lane
+  completes an output within 256 samples, delivers it 32 samples later and
+  up to 24 cycles into that frame, and the capture then drains its word
+  queues and releases the close within 40 cycles.
+* A correlated job with 64 offsets takes *W* + 17 *M* + 171 = 1,419 cycles
+  (*W* = 160) without stalls. The correlator's reads yield only to capture
+  writes, and each of the 32 slots writes at most one word per 2 *R* input
+  samples (2,048 cycles at *R* = 64), so at most two words of each slot, 64
+  stall cycles, fall within one job. The correlator takes the next job within
+  2 cycles of a result. A tracking result that is not held is taken while the
+  next job runs, so it never keeps the correlator waiting.
 * A hand-off search holds a result only when it is of the searching channel,
   and only until the search leaves the datapath. With at most
   ``HANDOFF_PASSES`` propagations and at most 23 cycles in which tokens of
   other channels recirculate, a result waits at the head of its stream for
   at most 73 × ``HANDOFF_PASSES`` + 24 = 4,696 cycles. The assertion
-  ``result_hold_a`` checks this bound on every result.
+  ``result_hold_a`` checks this bound on every result. A result that is not
+  held waits only for the recirculating tokens, at most 24 cycles.
 * The scheduler offers one hand-off at a time and forms a new one only after
   a verification, which the correlator starts only while no tracking job
   waits. While the results of windows that closed together are held or
   processed, tracking jobs wait, so only the searches that were running or
   offered when the windows closed can hold them, and these end within two
   search times.
-* After a result, windows that cannot settle arise only when the window and
-  the epoch do not fit into one period. With ``offsets`` at most 64, *R* at
-  most 256 and a period of at least ``PERIOD_MIN``, at most 2 windows fail
-  the test, and 3 with the largest time correction of a measurement.
 
-An offered window is placed so that its snapshot epoch is not before *E*,
-and its offer leaves with the update, so the same bound holds for the
-offer. The scheduler then has the remaining 551 cycles to take the offer
-from its queue and send the snapshot's update. After a start the update
-leaves at least 58 samples (928 cycles) before *E* (see "Enable and
-disable").
+An offered window is placed so that its snapshot epoch is at least
+``OFFER_MARGIN`` samples after *E*, and its offer leaves with the update. The
+snapshot of an offered window therefore starts at least ``EPOCH`` +
+``OFFER_MARGIN`` + settle(*R*) input samples after the ``close_time`` of the
+result that opened it, and the offer reaches the scheduler at least
+14,249 + 512 = 14,761 cycles before the snapshot's epoch. That is well over
+the scheduler's own decision time for a queued offer. The 512 cycles of
+``OFFER_MARGIN`` alone cover that decision whenever the channel's update is in
+time. After a start the update leaves at least 58 samples (928 cycles) before
+*E* (see "Enable and disable"), so the offer of the first windows reaches the
+scheduler at least 1,440 cycles before the snapshot's epoch.
