@@ -530,16 +530,17 @@ the window and its NCO update are:
 
 .. code-block:: text
 
-   E      = close.close_time + EPOCH + LEAD_STEP * p     after a result
-   start  = ((T' + 32) >> 6) - h * R            mod 2^48
+   E      = close.close_time + EPOCH + LEAD_STEP * p   update epoch after a result
+   start  = ((T' + 32) >> 6) - h * R                  mod 2^48
    Tn     = T' >> 6
    fE     = wrap48(F' - ((W' * sat32(s48(Tn - E))) >> 16))
    fS     = wrap48(F' - ((W' * sat32(s48(Tn - start))) >> 16))
 
 Here *p* counts the windows of this result that could not settle before the
-one being built, from 0 (see below). The time from *E* to the window is limited to 2\ :sup:`31` - 1 samples in
-*fE*. With a period of more than about 2\ :sup:`31` samples and a rate that
-is not zero, the NCO frequency at the window then differs from *F'*.
+one being built, from 0 (see below). The time from *E* to the window is
+limited to 2\ :sup:`31` - 1 samples in *fE*. With a period of more than
+about 2\ :sup:`31` samples and a rate that is not zero, the NCO frequency at
+the window then differs from *F'*.
 
 The settling test is made on the earliest sample that the window's slot
 must deliver settled. For a tracking window, and for an acquiring window that
@@ -556,9 +557,10 @@ other windows. If
    time_reached(start - G * R, E + settle(R) + A)
 
 is false, the window would start before the slot has settled after the
-update, or too close to it for the scheduler, so it cannot be captured. It is not opened, but it still counts as a
-window of the channel: it takes the next sequence number and yields a miss
-record (see "Windows that cannot settle"). The state is then propagated by
+update, or too close to it for the scheduler, so it cannot be captured. It
+is not opened, but it still counts as a window of the channel: it takes the
+next sequence number and yields a miss record (see "Windows that cannot
+settle"). The state is then propagated by
 one more period (*s* = *P*) and the test is repeated for the following
 window, with its own *G*. If a hand-off is still pending and ``seq_h``
 equals the sequence number of that following window, the hand-off is taken
