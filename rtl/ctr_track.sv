@@ -236,8 +236,7 @@ module ctr_track
       skid_q <= out_token;
       skid_q.first <= 1'b0;
       skid_q.pass <= out_token.pass + 8'd1;
-      skid_q.epoch_lead <= out_token.epoch_lead +
-          ((out_token.op == OP_START) ? 13'(LEAD_STEP) : 13'd0);
+      skid_q.epoch_lead <= out_token.epoch_lead + EPOCH_LEAD_W'(LEAD_STEP);
       skid_q.prop_toa <= out_token.toa_next;
       skid_q.prop_freq <= out_token.freq_next;
       skid_q.prop_rate <= out_token.rate_next;
@@ -246,7 +245,7 @@ module ctr_track
       skid_q.first      <= 1'b1;
       skid_q.channel    <= take_channel;
       skid_q.now        <= now_i;
-      skid_q.epoch_lead <= take_start ? 13'(LEAD) : 13'(UPDATE_EPOCH);
+      skid_q.epoch_lead <= take_start ? EPOCH_LEAD_W'(LEAD) : EPOCH_LEAD_W'(UPDATE_EPOCH);
       if (take_result) begin
         skid_q.op         <= OP_RESULT;
         skid_q.status     <= result_i.status;
@@ -622,6 +621,11 @@ module ctr_track
   // each. The update timing of the specification rests on this bound.
   localparam int unsigned PASS_CYCLES = 73;
   localparam int unsigned RESULT_HOLD_MAX = PASS_CYCLES * int'(HANDOFF_PASSES) + NUM_CHANNELS;
+
+  // Keep the epoch of the last pass inside the token's lead field
+  if (UPDATE_EPOCH + LEAD_STEP * int'(MAX_PASSES) >= 2 ** EPOCH_LEAD_W) begin : g_lead_check
+    $error("ctr_track: the epoch lead of the last pass does not fit");
+  end
 
 `ifndef SYNTHESIS
   logic [15:0] result_wait_q;

@@ -10,10 +10,14 @@ package ctr_track_pkg;
   localparam logic [7:0] MAX_PASSES = 8'd255;
   localparam logic [7:0] HANDOFF_PASSES = 8'd64;
   localparam int unsigned LEAD_STEP = 5;
+  localparam int unsigned OFFER_MARGIN = 32;
   localparam int unsigned THIRD = 21_845;
   localparam int unsigned C_DOPPLER = 109_863_281;
   localparam int unsigned C_RATE = 184_172_677;
   localparam int unsigned K_NUM_W = 57;
+
+  // Epoch lead of a token, up to UPDATE_EPOCH plus LEAD_STEP for each pass
+  localparam int unsigned EPOCH_LEAD_W = 13;
 
   // Widths of the state
   localparam int unsigned FREQ_W = 48;
@@ -80,11 +84,11 @@ package ctr_track_pkg;
   // Token carried through the datapath
   typedef struct packed {
     // Identity
-    track_op_e   op;
-    logic        first;
-    logic [7:0]  pass;
-    channel_t    channel;
-    logic [12:0] epoch_lead;
+    track_op_e               op;
+    logic                    first;
+    logic [7:0]              pass;
+    channel_t                channel;
+    logic [EPOCH_LEAD_W-1:0] epoch_lead;
 
     // Channel flags when taken
     logic        running;

@@ -309,7 +309,7 @@ module ctr_track_prop
       .sum_o  (earliest)
   );
 
-  // Move the limit of an offered window by its snapshot guard
+  // Move the limit of an offered window by its snapshot guard and margin
   ctr_track_add #(
       .WIDTH(TIME_W)
   ) u_add_guarded (
@@ -515,7 +515,8 @@ module ctr_track_prop
       t = tok_q[ST_GUARD-1];
       tok_d[ST_GUARD].guard = t.offered ? guard_rows(t.decim) : '0;
     end
-    tok_d[ST_GUARD_SPAN].guard_span = 16'(guard_product);
+    tok_d[ST_GUARD_SPAN].guard_span = 16'(guard_product) +
+        (tok_q[ST_GUARD_SPAN-1].offered ? 16'(OFFER_MARGIN) : 16'd0);
     tok_d[ST_GUARDED].earliest = guarded;
 
     // Form the rate terms

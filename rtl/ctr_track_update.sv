@@ -114,11 +114,11 @@ module ctr_track_update
   assign cfg_launch = cfg_pad[tok_q[LAUNCH_A].channel];
 
   // Time differences and update epoch
-  toa_t                time_diff;
-  toa_t                phase_diff;
-  sample_time_t        epoch;
-  sample_time_t        epoch_base;
-  logic         [12:0] epoch_offset;
+  toa_t                            time_diff;
+  toa_t                            phase_diff;
+  sample_time_t                    epoch;
+  sample_time_t                    epoch_base;
+  logic         [EPOCH_LEAD_W-1:0] epoch_offset;
 
   assign epoch_base = (tok_q[LAUNCH_D].op == OP_START) ? tok_q[LAUNCH_D].now :
       tok_q[LAUNCH_D].close_time;
