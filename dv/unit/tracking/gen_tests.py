@@ -116,12 +116,13 @@ class Scenario:
 
     # Correlator result for the channel's outstanding window
     def result(self, c, status=tm.CORR_OK, cn0=CN0_GOOD, toa_noise=6, freq_noise=3, wait=300,
-               toa_shift=0, resid=None):
+               toa_shift=0, resid=None, close_time=None, close_shift=0):
         window = self.window[c]
         update = self.update[c]
         decim = window["decim"]
         start = window["start"]
-        close_time = tm.mask(start + (window["length"] + 20) * decim, 48)
+        if close_time is None:
+            close_time = tm.mask(start + (window["length"] + 20) * decim + close_shift, 48)
         sample_time = tm.mask(start + 17 * decim + 1, 48)
         dt = tm.wrap(sample_time - update["epoch"], 48)
         nco_freq = tm.wrap(update["freq"] + ((tm.wrap(update["rate"], 32) * dt) >> 32), 32)
@@ -192,6 +193,11 @@ class Scenario:
             handle.write("\n".join(self.stim) + "\n")
         with open(os.path.join(folder, self.name + ".exp"), "w") as handle:
             handle.write("\n".join(self.exp) + ("\n" if self.exp else ""))
+
+
+# Cycles from a close to the last result of its group reaching the head of
+# the result stream, from the update timing budget
+RESULT_BUDGET = 51_189
 
 
 def rate_word(hz_per_s):
@@ -278,8 +284,11 @@ def test_skip(seed, carrier_phase):
     sc.truth[4] = Truth(30_000, period, -5_000.0, 50.0)
     sc.write_cfg(4, tracking_cfg(period, 30_000, -5_000.0, 50.0, owner=0, gain_rate=2000))
     seqs = []
+
+    # Close LEAD_STEP early, so that the second window meets its moved epoch exactly
+    early = -tm.LEAD_STEP
     for _ in range(8):
-        sc.result(4)
+        sc.result(4, close_shift=early)
         seqs.append(sc.window[4]["seq"])
 
     # Every second window cannot settle and yields a miss record of its own
@@ -296,18 +305,18 @@ def test_skip(seed, carrier_phase):
     sc.write_cfg(14, tracking_cfg(period, 31_000, 0.0, 0.0, warm=0, owner=2,
                                   gain_rate=2000))
     for _ in range(3):
-        sc.result(14, status=tm.CORR_EMPTY)
+        sc.result(14, status=tm.CORR_EMPTY, close_shift=early)
     outstanding = sc.window[14]
     burst = truth.burst_near(outstanding["start"] - period + 8 * 64)
     handoff_time = tm.mask(outstanding["start"] + period - tm.EPOCH - tm.settle(64) + 1, 48)
     sc.handoff(14, sc.bank.ch[14].generation, handoff_time, int(round(burst * 64)), 0, 0)
     target = sc.acks[-1]["seq"]
     assert sc.acks[-1]["accepted"] == 1 and target == outstanding["seq"] + 2, sc.acks[-1]
-    sc.result(14, status=tm.CORR_EMPTY)
+    sc.result(14, status=tm.CORR_EMPTY, close_shift=early)
     assert sc.window[14]["seq"] == target and sc.window[14]["kind"] == tm.WIN_TRACK
     assert not sc.bank.ch[14].pending
     for _ in range(3):
-        sc.result(14)
+        sc.result(14, close_shift=early)
     mine = channel_records(sc, 14)
     assert [r["seq"] for r in mine] == list(range(len(mine)))
     assert any(r["flags"] & tm.FLAG_HANDOFF for r in mine)
@@ -315,7 +324,7 @@ def test_skip(seed, carrier_phase):
     # A carrier far below the band saturates the carrier constant
     sc.carrier(1_000_000)
     for _ in range(2):
-        sc.result(4)
+        sc.result(4, close_shift=early)
     return sc
 
 
@@ -531,8 +540,8 @@ class RateStepTruth(Truth):
 
 def lead(cfg):
     """Samples from the enable to the earliest first window that can settle."""
-    guard = 0 if cfg.warm else tm.guard_rows(cfg.decim)
-    return (20 + (cfg.offsets >> 1) + guard) * cfg.decim + tm.LEAD
+    guard = 0 if cfg.warm else tm.guard_rows(cfg.decim) * cfg.decim + tm.OFFER_MARGIN
+    return (20 + (cfg.offsets >> 1)) * cfg.decim + guard + tm.LEAD
 
 
 def channel_records(sc, c):
@@ -795,9 +804,9 @@ def test_enable_passes(seed, carrier_phase):
 
     # START whose window p0 is the first that settles, on a grid of whole samples
     def start_for(cfg, first):
-        guard = 0 if cfg.warm else tm.guard_rows(cfg.decim)
-        return tm.mask(now + tm.LEAD + tm.LEAD_STEP * first
-                       + (20 + (cfg.offsets >> 1) + guard) * cfg.decim - first * period, 48)
+        guard = 0 if cfg.warm else tm.guard_rows(cfg.decim) * cfg.decim + tm.OFFER_MARGIN
+        return tm.mask(now + tm.LEAD + tm.LEAD_STEP * first + guard
+                       + (20 + (cfg.offsets >> 1)) * cfg.decim - first * period, 48)
 
     cases = [(0, 1, 254), (1, 0, 254), (2, 1, 256)]
     for c, warm, first in cases:
@@ -901,6 +910,90 @@ def test_handoff_long(seed, carrier_phase):
     return sc
 
 
+def test_catch_up(seed, carrier_phase):
+    """Results of windows opened far behind their grid, taken at the end of the
+    update budget, test MAX_PASSES further windows and still update in time."""
+    sc = start_scenario("catch_up", seed, carrier_phase)
+    period = 32_768
+    now = 40_000_000
+    sc.set_now(now)
+
+    # Start 510 periods back, so the window opened unsettled lies 255 periods back
+    cases = [(0, 1), (1, 0)]
+    first = tm.mask(now - 510 * period, 48)
+    for c, warm in cases:
+        sc.truth[c] = Truth(first, period, 0.0, 0.0)
+        sc.write_cfg(c, tracking_cfg(period, first, 0.0, 0.0, warm=warm, owner=c), wait=0)
+    sc.wait(25_000)
+    for c, _ in cases:
+        assert sc.window[c]["seq"] == tm.MAX_PASSES and sc.bank.ch[c].win_unsettled
+
+    # Close both windows at once and take the results as late as the budget allows
+    close = tm.mask(now + 2_000, 48)
+    sc.set_now(close)
+    sc.stim.append("epochs 1")
+    sc.wait(RESULT_BUDGET)
+    for c, warm in cases:
+        sc.result(c, status=tm.CORR_OK if warm else tm.CORR_EMPTY, close_time=close, wait=0)
+    sc.wait(25_000)
+
+    # MAX_PASSES windows fail again, each moving the epoch by LEAD_STEP
+    last = 2 * tm.MAX_PASSES + 1
+    for c, warm in cases:
+        assert sc.window[c]["seq"] == last and not sc.bank.ch[c].win_unsettled
+        assert sc.update[c]["epoch"] == close + tm.EPOCH + tm.LEAD_STEP * tm.MAX_PASSES
+        mine = channel_records(sc, c)
+        assert [r["seq"] for r in mine] == list(range(last)), c
+        reason = tm.MISS_NOT_SETTLED if warm else tm.MISS_ACQUIRING
+        assert all(r["miss_reason"] == reason for r in mine[tm.MAX_PASSES + 1:])
+    print("tracking model: catch_up results taken {} cycles after the close, update epoch "
+          "{} samples after it".format(RESULT_BUDGET, tm.EPOCH + tm.LEAD_STEP * tm.MAX_PASSES))
+
+    # The channels go on from the window that settled
+    for c, warm in cases:
+        sc.result(c, status=tm.CORR_OK if warm else tm.CORR_EMPTY, wait=0)
+    sc.wait(300)
+    for c, _ in cases:
+        assert sc.window[c]["seq"] == last + 1
+    return sc
+
+
+def test_offer_margin(seed, carrier_phase):
+    """After a result an offered window opens when its snapshot epoch lies
+    OFFER_MARGIN samples after the update epoch and not one sample less, while
+    a tracking window needs no margin."""
+    sc = start_scenario("offer_margin", seed, carrier_phase)
+    period = 40_000
+    first = tm.mask(sc.now + 20_000, 48)
+    cases = [(8, 0, 0), (9, 0, 1), (10, 1, 0), (11, 1, 1)]
+    for c, warm, _ in cases:
+        sc.truth[c] = Truth(first, period, 0.0, 0.0)
+        sc.write_cfg(c, tracking_cfg(period, first, 0.0, 0.0, warm=warm, owner=c % 4), wait=0)
+    sc.wait(400)
+
+    # Empty results keep the state, so the next window starts one period later
+    for c, warm, short in cases:
+        window = sc.window[c]
+        assert window["seq"] == 0
+        decim = window["decim"]
+        guard = 0 if warm else tm.guard_rows(decim) * decim + tm.OFFER_MARGIN
+        following = window["start"] + period
+        close = tm.mask(following - guard - tm.settle(decim) - tm.EPOCH + short, 48)
+        sc.result(c, status=tm.CORR_EMPTY, close_time=close, wait=100)
+
+    # One sample short of the limit skips the window with its own miss record
+    for c, warm, short in cases:
+        assert sc.window[c]["seq"] == 1 + short, (c, sc.window[c]["seq"])
+        offers = [w["window"]["seq"] for w in sc.acq_windows if w["window"]["channel"] == c]
+        if not warm:
+            assert offers == [0, 1 + short], (c, offers)
+        if short:
+            record = channel_records(sc, c)[-1]
+            reason = tm.MISS_NOT_SETTLED if warm else tm.MISS_ACQUIRING
+            assert record["seq"] == 1 and record["miss_reason"] == reason, record
+    return sc
+
+
 TESTS = {
     "warm_ramp": test_warm_ramp,
     "skip": test_skip,
@@ -920,6 +1013,8 @@ TESTS = {
     "enable_passes": test_enable_passes,
     "snapshot_epoch": test_snapshot_epoch,
     "handoff_long": test_handoff_long,
+    "catch_up": test_catch_up,
+    "offer_margin": test_offer_margin,
 }
 
 

@@ -6,6 +6,7 @@ LEAD = 64
 MAX_PASSES = 255
 HANDOFF_PASSES = 64
 LEAD_STEP = 5
+OFFER_MARGIN = 32
 C_DOPPLER = 109_863_281
 C_RATE = 184_172_677
 NUM_CHANNELS = 24
@@ -176,7 +177,7 @@ class Bank:
 
     # Next window of a running channel, from a propagation input
     def _next_window(self, c, cfg, toa, freq, rate, jerk, step, first_epoch, lock_final,
-                     generation, seq, pending_after, misses, epoch_step=0):
+                     generation, seq, pending_after, misses):
         out = []
         passes = 0
         took = False
@@ -186,13 +187,13 @@ class Bank:
             if passes > 0 and pending_after and ch.h_seq == seq:
                 toa, freq, rate, jerk, step = ch.h_toa, ch.h_freq, ch.h_rate, 0, 0
                 lock_final, pending_after, took = PULL_IN, False, True
-            epoch = mask(first_epoch + epoch_step * passes, 48)
+            epoch = mask(first_epoch + LEAD_STEP * passes, 48)
             t2, f2, w2, j2 = propagate(toa, freq, rate, jerk, step, cfg.period, self.k)
             start, tn = place(t2, cfg.decim, cfg.offsets)
 
-            # An offered window must settle by the start of its snapshot
+            # An offered window must settle by the start of its snapshot, with margin
             offered = lock_final == ACQUIRING and not pending_after
-            guard = guard_rows(cfg.decim) * cfg.decim if offered else 0
+            guard = guard_rows(cfg.decim) * cfg.decim + OFFER_MARGIN if offered else 0
             reached = time_reached(mask(start - guard, 48), mask(epoch + settle(cfg.decim), 48))
             if reached or passes == MAX_PASSES:
                 break
@@ -230,7 +231,7 @@ class Bank:
         lock = PULL_IN if cfg.warm else ACQUIRING
         out, window = self._next_window(
             c, cfg, cfg.start << 6, wrap(cfg.centre_freq << 16, 48), cfg.centre_rate, 0, 0,
-            mask(now + LEAD, 48), lock, ch.generation, 0, False, 0, LEAD_STEP)
+            mask(now + LEAD, 48), lock, ch.generation, 0, False, 0)
         ch.running = True
         ch.lock = lock
         ch.pending = False
