@@ -11,10 +11,10 @@ create_clock -name clk -period $clock_period [get_ports clk_i]
 # delay. Timed against the clock at the port instead, every input of a unit
 # laid out alone missed hold by the tree's latency and took hold buffers that
 # the whole chip does not need. The figure is the insertion delay of the DMA's
-# tree at the slow corner (130 to 151 ps). The layout replaces it at each
-# corner by the latency of the tree that it has built, and before the tree
-# exists the ideal clock carries the same figure, so that synthesis and
-# placement see ports and registers as the tree will.
+# tree at the slow corner (130 to 151 ps). It serves both corners, as the
+# constraints hold one latency for all of them. Before the tree exists
+# the ideal clock carries the same figure, so that synthesis and placement
+# see ports and registers as the tree will.
 set tree_latency 140
 create_clock -name clk_ports -period $clock_period
 set_clock_latency $tree_latency [get_clocks clk]

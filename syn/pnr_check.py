@@ -7,7 +7,7 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
-COUNTS = ("cells", "macros", "nets", "unrouted", "drc")
+COUNTS = ("cells", "hold_buffers", "macros", "nets", "unrouted", "drc")
 
 
 class ReportError(Exception):
@@ -102,7 +102,7 @@ def main():
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
 
-    print(f"{'unit':16} {'cells':>8} {'area um2':>10} {'macros':>6} "
+    print(f"{'unit':16} {'cells':>8} {'hold':>7} {'area um2':>10} {'macros':>6} "
           f"{'WC setup':>9} {'WC hold':>8} {'BC setup':>9} {'BC hold':>8} {'DRC':>5} "
           f"{'equiv':>5}  result")
     failed = 0
@@ -115,7 +115,8 @@ def main():
             continue
         result = "PASS" if not misses else "FAIL: " + ", ".join(misses)
         failed += bool(misses)
-        print(f"{unit:16} {figures['cells']:>8} {figures['area']:>10.1f} {figures['macros']:>6} "
+        print(f"{unit:16} {figures['cells']:>8} {figures['hold_buffers']:>7} "
+              f"{figures['area']:>10.1f} {figures['macros']:>6} "
               f"{figures[('WC', 'setup')]:>9.1f} {figures[('WC', 'hold')]:>8.1f} "
               f"{figures[('BC', 'setup')]:>9.1f} {figures[('BC', 'hold')]:>8.1f} "
               f"{figures['drc']:>5} {equivalence:>5}  {result}")

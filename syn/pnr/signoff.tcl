@@ -3,11 +3,15 @@
 set report_path $::env(REPORTS_DIR)/signoff.rpt
 set block [ord::get_db_block]
 
-# Count cells and macros, leaving out fillers, taps and decaps
+# Count cells, macros and hold buffers, leaving out fillers, taps and decaps
 set cells 0
 set macros 0
+set hold_buffers 0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
+  if {[string match hold* [$inst getName]]} {
+    incr hold_buffers
+  }
   if {[$master isBlock]} {
     incr macros
     incr cells
@@ -55,6 +59,7 @@ set handle [open $report_path w]
 puts $handle "unit $::env(DESIGN_NAME)"
 puts $handle "cells $cells"
 puts $handle "macros $macros"
+puts $handle "hold_buffers $hold_buffers"
 puts $handle "nets $nets"
 puts $handle "unrouted $unrouted"
 puts $handle "drc $drc"
