@@ -14,7 +14,7 @@ UNIT ?=
 PNR_PARAMS_ctr_channelizer ?=
 PNR_PARAMS_ctr_correlator ?=
 PNR_PARAMS_ctr_track ?=
-PNR_PARAMS_ctr_acq_engine ?= COMBINE_EN=0
+PNR_PARAMS_ctr_acq_engine ?=
 PNR_PARAMS_ctr_scheduler ?=
 PNR_PARAMS_ctr_dma ?=
 PNR_PARAMS_ctr_regs ?=

@@ -5,7 +5,7 @@ set options [dict create \
   -top ctr_top -list rtl/ctr.f -sdc syn/ctr.sdc -out build/synth \
   -libs {} -macro_libs {} -lefs {} -dont_use {} -params {} -defines {} \
   -threads 1 -effort medium -paths 5 -memory_limit 4096 -reset rst_ni \
-  -figures {} -stages {} -same_polarity 0 -reference {} -fail_on_slack 1]
+  -figures {} -stages {} -same_polarity 0 -reference {} -fail_on_slack 1 -keep {}]
 foreach {name value} $argv {
   if {![dict exists $options $name]} {
     puts stderr "synth: unknown option $name"
@@ -75,6 +75,13 @@ if {[llength [dict get $options -figures]]} {
 # Read the design and constraints
 progress "reading $top from [llength $files] files, parameters [dict get $options -params]"
 read_rtl {*}$read_options {*}$files
+
+# Build each kept unit alone with the times at its ports, then time the whole
+set kept [dict get $options -keep]
+if {[llength $kept]} {
+  progress "keeping [llength $kept] units with their ports: $kept"
+  set_keep_hierarchy -ports {*}$kept
+}
 if {[dict get $options -same_polarity]} {
   set_design_rules -same_polarity
 }
@@ -111,7 +118,7 @@ report_checks -path_count 10000000 -format end > $out/endpoints.txt
 
 # Name the unit of an end point by its first instance
 proc unit_of {name} {
-  if {[regexp {^([^./]+)\.} $name -> unit]} {
+  if {[regexp {^([^./]+)[./].*/} $name -> unit]} {
     return $unit
   }
   return "(top)"
