@@ -98,11 +98,35 @@ module ctr_fft_bf #(
   assign head_re = delay_re_q[DELAY-1];
   assign head_im = delay_im_q[DELAY-1];
 
+  // Add a + b + carry_in in a parallel-prefix network, the carry entering as
+  // an extra low bit of both words
+  // Written with plus operators, synthesis of the whole design folded the
+  // output select into a ripple chain across the sum, which missed the clock.
+  // The prefix network keeps the carry path at log2 of the width.
+  typedef logic [OUT_W:0] wide_t;
+
+  function automatic logic [OUT_W-1:0] add_prefix(logic [OUT_W-1:0] a, logic [OUT_W-1:0] b,
+                                                  logic carry_in);
+    wide_t x;
+    wide_t y;
+    wide_t generate_bits;
+    wide_t propagate_bits;
+    x = {a, carry_in};
+    y = {b, carry_in};
+    generate_bits = x & y;
+    propagate_bits = x ^ y;
+    for (int span = 1; span <= OUT_W; span = 2 * span) begin
+      generate_bits = generate_bits | (propagate_bits & (generate_bits << span));
+      propagate_bits = propagate_bits & ((propagate_bits << span) | ((wide_t'(1) << span) - wide_t'(1)));
+    end
+    return (a ^ b) ^ generate_bits[OUT_W-1:0];
+  endfunction
+
   // Add the second element
-  assign sum_re  = head_re + in_re;
-  assign sum_im  = head_im + in_im + OUT_W'(carry);
-  assign diff_re = head_re - in_re;
-  assign diff_im = head_im - in_im - OUT_W'(carry);
+  assign sum_re  = add_prefix(head_re, in_re, 1'b0);
+  assign sum_im  = add_prefix(head_im, in_im, carry);
+  assign diff_re = add_prefix(head_re, ~in_re, 1'b1);
+  assign diff_im = add_prefix(head_im, ~in_im, !carry);
 
   // Delay the valid with the data
   logic [DELAY:0] valid_q;
