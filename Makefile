@@ -187,6 +187,10 @@ SYNTH_DEFINES = CTR_RAM_MACROS
 SYNTH_LIST ?= $(RTL_F)
 SYNTH_UNITS = ctr_channelizer ctr_correlator ctr_track ctr_acq_engine \
   ctr_scheduler ctr_dma ctr_regs ctr_wcapture ctr_wmem
+# Modules that the whole-design build keeps, each built alone with its ports
+# and then timed in the whole. None by default: with the units kept, the
+# paths across their ports failed (tools/README.rst).
+SYNTH_KEEP ?=
 
 .PHONY: synth synth-units $(addprefix synth-,$(SYNTH_UNITS))
 
@@ -194,7 +198,7 @@ SYNTH_UNITS = ctr_channelizer ctr_correlator ctr_track ctr_acq_engine \
 synth:
 	@echo "synth: $(TOP), build default"
 	@mkdir -p $(BUILD)/synth
-	$(call SYNTH_RUN,$(TOP),$(BUILD)/synth,$(PARAMS_default))
+	$(call SYNTH_RUN,$(TOP),$(BUILD)/synth,$(PARAMS_default)) -keep "$(SYNTH_KEEP)"
 
 # Each unit alone, with the same constraints
 synth-units: $(addprefix synth-,$(SYNTH_UNITS))
@@ -212,7 +216,8 @@ include tools/pnr.mk
 GATE_NETLIST ?= $(BUILD)/synth/$(TOP).v
 GATE_CELLS = $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v) \
   $(PLATFORM_DIR)/verilog/stdcell/empty.v
-GATE_TESTS ?= regs_reset
+# The shortest top-level test that writes a record, 485,734 cycles long
+GATE_TESTS ?= irq_threshold
 GATE_CASES ?=
 GATE_RUN = $(GATE_SIM_RUN) +define+CTR_NETLIST -f dv/gate/ctr_gate.f \
   $(call GATE_SIM_LIBRARY,$(GATE_CELLS)) $(GATE_NETLIST) -f dv/tb/ctr_tb.f \
