@@ -349,29 +349,37 @@ def main():
     print(f"running {len(tests)} tests on {args.jobs} jobs, longest first "
           f"({unrecorded} without a recorded duration start first)", flush=True)
 
-    passed = failed = known_failed = 0
+    passed = failed = 0
     unexpected = []
+    known_failed = []
+    known_passed = []
     measured = {}
     done = 0
 
     def report(test, ok, detail, seconds):
-        nonlocal passed, failed, known_failed, done
+        nonlocal passed, failed, done
         done += 1
         name = test["name"]
         progress = f"[{done}/{len(tests)}]"
+        # A time-out or a runner error is no verdict, so it fails even a known failure
+        no_verdict = detail.startswith(("wall-clock", "runner error"))
         if ok:
             passed += 1
             measured[name] = seconds
-            note = " (listed as known failure, now passes)" if name in known else ""
+            note = ""
+            if name in known:
+                known_passed.append(name)
+                note = " (listed as a known failure, but passed)"
             print(f"{progress} PASS {name} {detail} {seconds:.0f}s{note}", flush=True)
-        elif name in known:
-            known_failed += 1
+        elif name in known and not no_verdict:
+            known_failed.append(name)
             measured[name] = seconds
             print(f"{progress} KNOWN {name} {detail} {seconds:.0f}s: {known[name]}", flush=True)
         else:
             failed += 1
             unexpected.append(name)
-            print(f"{progress} FAIL {name} {detail} {seconds:.0f}s, log "
+            note = " (listed as a known failure)" if name in known else ""
+            print(f"{progress} FAIL {name} {detail} {seconds:.0f}s{note}, log "
                   f"{args.out}/{name}/sim.log", flush=True)
 
     started = time.time()
@@ -387,8 +395,12 @@ def main():
     print("longest tests: " + ", ".join(f"{name} {seconds:.0f}s" for name, seconds in slowest))
     summary = [f"simulator CPU: {sum(CPU_SECONDS.values()):.0f}s over {len(CPU_SECONDS)} runs, "
                f"wall: {time.time() - started:.0f}s on {args.jobs} jobs",
-               f"known failures: {known_failed}",
+               f"known failures: {len(known_failed)}"
+               + "".join(f"\n  {name}: {known[name]}" for name in sorted(known_failed)),
                f"{passed} passed, {failed} failed"]
+    if known_passed:
+        summary.insert(1, "passed, but listed in " + args.known + ": "
+                       + " ".join(sorted(known_passed)))
     if unexpected:
         summary.insert(0, "failed: " + " ".join(sorted(unexpected)))
     # Keep the summary beside the logs, for make ci to repeat at its end
