@@ -39,12 +39,16 @@ FORMAL_JOBS ?= $(JOBS)
 CI_STAGES = "lint elab test-model formal" \
   "test-sim mutant-proofs coverage-prebuild" \
   "coverage mutants"
+CI_LOAD = $$(cut -d" " -f1-3 /proc/loadavg 2>/dev/null || echo unknown)
 CI_STEP = TIMEFORMAT="ci: $$0 took %0R s wall, %0U s user and %0S s system CPU"; \
-  time $$1 --no-print-directory -j$(JOBS) $$0 || { echo "ci: $$0 FAILED"; exit 1; }
+  time $$1 --no-print-directory -j$(JOBS) $$0; code=$$?; \
+  echo "ci: $$0 ended at $$(date -u +%T), load average $(CI_LOAD)"; \
+  [ $$code -eq 0 ] || { echo "ci: $$0 FAILED"; exit 1; }
 ci:
-	@rm -f $(BUILD)/test/summary.txt; failed=0; start=$$(date +%s); \
+	@rm -f $(BUILD)/test/summary.txt; mkdir -p $(BUILD); failed=0; start=$$(date +%s); \
+	echo "ci: $$(nproc) cores, JOBS=$(JOBS), commit $$(git rev-parse --short HEAD 2>/dev/null || echo unknown)"; \
 	for stage in $(CI_STAGES); do \
-	  echo "ci: $$stage, side by side"; \
+	  echo "ci: $$stage, side by side, from $$(date -u +%T) at load average $(CI_LOAD)"; \
 	  pids=""; \
 	  for step in $$stage; do \
 	    bash -c '$(CI_STEP)' $$step "$(MAKE)" & pids="$$pids $$!"; \
@@ -52,6 +56,7 @@ ci:
 	  for pid in $$pids; do wait $$pid || failed=1; done; \
 	done; \
 	echo "ci: $$(( $$(date +%s) - start )) s in all, $$([ $$failed -eq 0 ] && echo passed || echo failed)"; \
+	times > $(BUILD)/ci_times.txt; echo "ci: user and system CPU of every step: $$(tail -1 $(BUILD)/ci_times.txt)"; \
 	echo "ci: simulations of make test-sim"; \
 	cat $(BUILD)/test/summary.txt || { echo "ci: no summary of make test-sim"; failed=1; }; \
 	exit $$failed
