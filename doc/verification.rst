@@ -658,9 +658,12 @@ build of its line, and ``set=ci:reduced`` or ``set=ci:default`` takes that
 build alone. A line without the mark runs only in ``make regress``, which
 runs every top-level test on every build of its line.
 
-The set was chosen to fit ``.ci/run`` on two cores. It keeps at least one
+The set is kept small for ``.ci/run`` on two cores. It keeps at least one
 top-level test of each feature, error, reset and corner case of the
-requirements, and tests were left out of it for run time only. The ramp
+requirements, and tests were left out of it for run time only. Its 29
+top-level tests before the five below took 2,973 CPU seconds of a two-core
+run that took longer than the 90-minute limit, mostly in the unit tests and
+the coverage step (``tools/README.rst`` gives the figures). The ramp
 combine and the carrier phase are tested in the default build, and the
 other rows mostly in the reduced build, which simulates faster.
 
@@ -728,6 +731,16 @@ other rows mostly in the reduced build, which simulates faster.
      - ``case_retune_open_window`` (reduced)
    * - Corner: one ring full while the others run
      - ``ring_full`` (reduced)
+   * - Sample time wrap at 2\ :sup:`48`
+     - ``sample_count_wrap`` (reduced)
+   * - Error: window offer queue overflow and skipped offers
+     - ``offer_queue_overflow`` (reduced)
+   * - Error: hand-off of a search that took too long
+     - ``long_handoff_search`` (reduced)
+   * - Snapshot capture behind a tracking load
+     - ``case_capture_behind_tracking_load`` (reduced)
+   * - Refill of slots after a start far in the past
+     - ``case_refill_after_enable`` (reduced)
 
 The set runs the ramp combine at the top level only in
 ``sched_capture_first``, which checks when the results come back but not the
@@ -735,6 +748,50 @@ combined map. The unit tests ``acq_engine`` and ``acq_engine_random`` compare
 every combined cell with the model, and ``case_four_burst_acquisition`` and
 ``case_combine_edge_rows`` check the combine against the model at the top
 level in ``make regress``.
+
+Each test that joined the set after its first selection runs on the reduced
+build, which costs less CPU, because the case it covers does not depend on the
+ramp combine or the carrier phase. The other build of each runs in ``make
+regress``. The seconds below are either the CPU seconds of one run measured by
+``make regress`` with ``JOBS=2`` on a shared machine, on an empty simulator
+cache, or the runner's record in ``dv/tests/durations.txt``, which holds the
+wall seconds of an 8-job run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 18 50
+
+   * - Test
+     - Seconds (reduced)
+     - Reason for the build
+   * - ``sample_count_wrap``
+     - 233 (record)
+     - The wrap of the sample time and its records are the same in both
+       builds. The cold channel takes one-burst jobs in the reduced build, so
+       a two-burst collection across the wrap runs only in ``make regress``.
+   * - ``offer_queue_overflow``
+     - 167 (record)
+     - Every job has one burst in both builds, so the offers and skips are
+       the same.
+   * - ``long_handoff_search``
+     - 251 (CPU)
+     - In both builds the hand-off reaches the tracking bank about 255
+       periods after the set's peak, and the refusal and its answer time are
+       checked in both.
+   * - ``case_capture_behind_tracking_load``
+     - 355 (CPU)
+     - The snapshot epoch and the skipped offers do not depend on the
+       combine.
+   * - ``case_refill_after_enable``
+     - 168 (CPU)
+     - The start epoch and the marked windows are the same in both builds.
+
+A test listed in ``dv/tests/known_failures.txt`` stays in the set. The
+runner prints it as ``KNOWN`` with the reason from the list and does not fail
+the run for it, but a time-out of such a test fails the run, because it is no
+verdict. A listed test that passes is printed as passed and named again in the
+summary that ends ``make test-sim`` and ``make ci``, so that its line can be
+removed from the list.
 
 No top-level test of the set loads acquisition until tracking could miss a
 window. The correlator's tracking-first reservation is proved by ``make
