@@ -520,11 +520,11 @@ Offsets are from the channel window ``0x400 + 64 * n`` of the owner's page.
      - RW
      - Predicted preamble start of the first window (sequence number 0)
        [31:0]. The window is captured when it lies at least
-       (20 + offsets / 2) *R* + 64 input samples (warm start) or
-       (20 + offsets / 2 + *G*) *R* + 96 input samples (cold start, *G* the
-       guard rows of the search at *R*) after the sample time at which the
-       tracking bank takes the enable. An earlier window still yields its
-       record, as a miss (see the tracking bank chapter). Reset 0.
+       (20 + *h*) *R* + 64 input samples (warm start) or
+       (20 + *h* + *G*) *R* + 96 input samples (cold start) after the
+       sample time at which the tracking bank takes the enable, with *h* and
+       *G* as defined in the tracking bank chapter. An earlier window still
+       yields its record, as a miss (see the tracking bank chapter). Reset 0.
    * - ``0x1C``
      - ``START_HI``
      - RW

@@ -866,39 +866,49 @@ correlator and hand-off searches are in place.
      - Cycles
      - Total
    * - Close event leaves the window capture
-     - (256 + 32) × 16 + 64
-     - 4,672
+     - (256 + 32) × 16 + 9 + 38
+     - 4,655
    * - One verification job, then the 24 tracking jobs
-     - 25 × 1,485
-     - 41,797
+     - 25 × (1,419 + 32 + 2)
+     - 40,980
    * - Result stream held by at most two hand-off searches
      - 2 × 4,696
-     - 51,189
+     - 50,372
    * - Last result taken, then the datapath
      - 24 + 74
-     - 51,287
+     - 50,470
 
-So the update of the first window of a loop leaves at least 14,249 cycles
+So the update of the first window of a loop leaves at least 15,066 cycles
 before its epoch. Each window that cannot settle adds 73 cycles and moves *E*
 by ``LEAD_STEP`` samples (80 cycles), so the margin only grows with the
 number of windows tested. The terms are bounded as follows.
 
-* A close waits until the other lane is past its ``close_time``. That lane
-  completes an output within 256 samples, delivers it 32 samples later and
-  up to 24 cycles into that frame, and the capture then drains its word
-  queues and releases the close within 40 cycles.
+* A close waits until both lanes are past its ``close_time``. Every slot
+  completes an output within 256 samples of its last one, and the output
+  completed at sample *t* is delivered 9 + (*s* mod 16) cycles into the frame
+  of sample *t* + 32. A lane is therefore past ``close_time`` at the latest
+  when all its slots complete their next output 256 samples later, and its
+  lowest slot then delivers 9 cycles into the frame of ``close_time`` + 288.
+  The capture takes 4 cycles to group the closes of that lane, 2 to compare
+  the groups, and 2 to queue the close. A release also waits until the words
+  queued for the memory have been written, at most one word of each of the
+  32 slots from that frame, so the close leaves within 38 cycles of the
+  delivery.
 * A correlated job with 64 offsets takes *W* + 17 *M* + 171 = 1,419 cycles
   (*W* = 160) without stalls. The correlator's reads yield only to capture
-  writes, and each of the 32 slots writes at most one word per 2 *R* input
-  samples (2,048 cycles at *R* = 64), so at most two words of each slot, 64
-  stall cycles, fall within one job. The correlator takes the next job within
-  2 cycles of a result. A tracking result that is not held is taken while the
-  next job runs, so it never keeps the correlator waiting.
+  writes, one cycle for each word. Each slot writes at most one word per
+  2 *R* input samples, that is 2,048 cycles at *R* = 64, and the words of one
+  slot leave the capture queues at least 2,016 cycles apart, so at most one
+  word of each of the 32 slots, 32 stall cycles, falls within one job. The
+  correlator takes the next job within 2 cycles of a result. A tracking
+  result that is not held is taken while the next job runs, so it never keeps
+  the correlator waiting.
 * A hand-off search holds a result only when it is of the searching channel,
-  and only until the search leaves the datapath. With at most
-  ``HANDOFF_PASSES`` propagations and at most 23 cycles in which tokens of
-  other channels recirculate, a result waits at the head of its stream for
-  at most 73 × ``HANDOFF_PASSES`` + 24 = 4,696 cycles. The assertion
+  and only until the search leaves the datapath. A search of
+  ``HANDOFF_PASSES`` propagations leaves 74 + 73 × 63 cycles after it was
+  taken, and tokens of other channels recirculate in at most 23 further
+  cycles, so a result waits at the head of its stream for at most
+  73 × ``HANDOFF_PASSES`` + 24 = 4,696 cycles. The assertion
   ``result_hold_a`` checks this bound on every result. A result that is not
   held waits only for the recirculating tokens, at most 24 cycles.
 * The scheduler offers one hand-off at a time and forms a new one only after
@@ -913,9 +923,9 @@ An offered window is placed so that its snapshot epoch is at least
 snapshot of an offered window therefore starts at least ``EPOCH`` +
 ``OFFER_MARGIN`` + settle(*R*) input samples after the ``close_time`` of the
 result that opened it, and the offer reaches the scheduler at least
-14,249 + 512 = 14,761 cycles before the snapshot's epoch. That is well over
+15,066 + 512 = 15,578 cycles before the snapshot's epoch. That is well over
 the scheduler's own decision time for a queued offer. The 512 cycles of
 ``OFFER_MARGIN`` alone cover that decision whenever the channel's update is in
 time. After a start the update leaves at least 58 samples (928 cycles) before
 *E* (see "Enable and disable"), so the offer of the first windows reaches the
-scheduler at least 1,440 cycles before the snapshot's epoch.
+scheduler at least 928 + 512 = 1,440 cycles before the snapshot's epoch.
