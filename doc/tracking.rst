@@ -869,16 +869,16 @@ correlator and hand-off searches are in place.
      - (256 + 32) × 16 + 9 + 38
      - 4,655
    * - One verification job, then the 24 tracking jobs
-     - 25 × (1,419 + 32 + 2)
-     - 40,980
+     - 25 × (1,419 + 64 + 2)
+     - 41,780
    * - Result stream held by at most two hand-off searches
      - 2 × 4,696
-     - 50,372
+     - 51,172
    * - Last result taken, then the datapath
      - 24 + 74
-     - 50,470
+     - 51,270
 
-So the update of the first window of a loop leaves at least 15,066 cycles
+So the update of the first window of a loop leaves at least 14,266 cycles
 before its epoch. Each window that cannot settle adds 73 cycles and moves *E*
 by ``LEAD_STEP`` samples (80 cycles), so the margin only grows with the
 number of windows tested. The terms are bounded as follows.
@@ -896,13 +896,15 @@ number of windows tested. The terms are bounded as follows.
   delivery.
 * A correlated job with 64 offsets takes *W* + 17 *M* + 171 = 1,419 cycles
   (*W* = 160) without stalls. The correlator's reads yield only to capture
-  writes, one cycle for each word. Each slot writes at most one word per
-  2 *R* input samples, that is 2,048 cycles at *R* = 64, and the words of one
-  slot leave the capture queues at least 2,016 cycles apart, so at most one
-  word of each of the 32 slots, 32 stall cycles, falls within one job. The
-  correlator takes the next job within 2 cycles of a result. A tracking
-  result that is not held is taken while the next job runs, so it never keeps
-  the correlator waiting.
+  writes, one cycle for each word. A slot writes a word for every second
+  decimated output, and the last word of a window of odd length (such as
+  the 319 samples of a 64-offset window) one output after the word before
+  it. Its outputs are at least 1,024 cycles apart (*R* = 64), and its next
+  window starts at least settle(*R*) samples after that window's update, so
+  at most two words of each of the 32 slots, 64 stall cycles, fall within
+  one job. The correlator takes the next job within 2 cycles of a result. A
+  tracking result that is not held is taken while the next job runs, so it
+  never keeps the correlator waiting.
 * A hand-off search holds a result only when it is of the searching channel,
   and only until the search leaves the datapath. A search of
   ``HANDOFF_PASSES`` propagations leaves 74 + 73 × 63 cycles after it was
@@ -923,7 +925,7 @@ An offered window is placed so that its snapshot epoch is at least
 snapshot of an offered window therefore starts at least ``EPOCH`` +
 ``OFFER_MARGIN`` + settle(*R*) input samples after the ``close_time`` of the
 result that opened it, and the offer reaches the scheduler at least
-15,066 + 512 = 15,578 cycles before the snapshot's epoch. That is well over
+14,266 + 512 = 14,778 cycles before the snapshot's epoch. That is well over
 the scheduler's own decision time for a queued offer. The 512 cycles of
 ``OFFER_MARGIN`` alone cover that decision whenever the channel's update is in
 time. After a start the update leaves at least 58 samples (928 cycles) before
