@@ -14,6 +14,7 @@ LEAD = 64
 MAX_PASSES = 255
 HANDOFF_PASSES = 64
 LEAD_STEP = 5
+OFFER_MARGIN = 32
 C_DOPPLER = 109_863_281
 C_RATE = 184_172_677
 TOA_MASK = (1 << 54) - 1
@@ -143,12 +144,13 @@ class TrackingBank:
     def set_carrier(self, carrier_hz):
         self.k_const = carrier_constant(carrier_hz)
 
-    def _next_window(self, chan, cfg, owner, state, epoch, seq, emit_time, lead_step=0):
+    def _next_window(self, chan, cfg, owner, state, epoch, seq, emit_time):
         """Propagate whole periods until a window starts after the slot has settled.
 
-        Every window passed over this way takes a sequence number and yields a miss record. An offered
-        acquiring window is tested on its snapshot start, G R samples before the window. After a start
-        the epoch moves by lead_step for each window that cannot settle.
+        Every window passed over this way takes a sequence number and yields a miss record, and the
+        epoch moves by LEAD_STEP for each of them, after a result as after a start. An offered acquiring
+        window is tested on its snapshot start, G R samples before the window, which must also leave
+        OFFER_MARGIN samples after the epoch for the snapshot's own update.
         """
         passes = 0
         skipped = []
@@ -156,9 +158,10 @@ class TrackingBank:
         while True:
             offered = chan.lock == LOCK_ACQUIRING and chan.pending_handoff is None
             guard = guard_rows(cfg.decim) if offered else 0
-            window_epoch = (epoch + lead_step * passes) & TIME_MASK
+            margin = OFFER_MARGIN if offered else 0
+            window_epoch = (epoch + LEAD_STEP * passes) & TIME_MASK
             start, f_epoch, f_start = plan_window(state, cfg, window_epoch)
-            settled = time_reached(start - guard * cfg.decim, window_epoch + settle(cfg.decim))
+            settled = time_reached(start - guard * cfg.decim, window_epoch + settle(cfg.decim) + margin)
             if settled or passes == MAX_PASSES:
                 break
             skipped.append(self._unsettled_record(chan, owner, state, seq + passes, emit_time, passes))
@@ -209,8 +212,7 @@ class TrackingBank:
         chan.pending_handoff = None
         chan.state = Prediction(T=(64 * cfg.start) & TOA_MASK, F=wrap(cfg.centre_freq << 16, 48),
                                 W=cfg.centre_rate, J=0)
-        chan.state, chan.window = self._next_window(chan, cfg, owner, chan.state, now + LEAD, 0, now,
-                                                    lead_step=LEAD_STEP)
+        chan.state, chan.window = self._next_window(chan, cfg, owner, chan.state, now + LEAD, 0, now)
         chan.seq = chan.window.seq
         chan.window.retuned = False
         chan.window.handoff = False

@@ -1,5 +1,7 @@
 # Tracking bank arithmetic
 
+from dataclasses import replace
+
 from ctr_model.constants import hz_to_freq_word
 from ctr_model.record import Record
 from ctr_model.tracking import (C_DOPPLER, Prediction, carrier_constant, doppler_mhz, plan_window, propagate,
@@ -265,33 +267,37 @@ class _Close:
 
 
 def test_offered_window_settles_on_its_snapshot_start():
-    print("tracking: a cold start tests window 0 on its snapshot start, G R before the window")
+    print("tracking: a cold start tests window 0 on its snapshot start, G R before the window and OFFER_MARGIN "
+          "after the epoch")
     from ctr_model.constants import MISS_ACQUIRING, guard_rows
-    from ctr_model.tracking import TrackingBank
+    from ctr_model.tracking import OFFER_MARGIN, TrackingBank
     now = 1000
     for decim, offsets in ((64, 16), (256, 10)):
         guard = guard_rows(decim)
-        lead = now + 64 + (20 + offsets // 2 + guard) * decim
+        lead = now + 64 + (20 + offsets // 2 + guard) * decim + OFFER_MARGIN
         for margin, expected in ((0, 0), (-1, 1)):
             bank = TrackingBank()
             cfg = ChannelConfig(decim=decim, offsets=offsets, period=100_000, start=lead + margin)
             plan = bank.enable(0, cfg, 1, False, now)
             assert plan.seq == expected and plan.offered
-            assert time_reached(plan.start - guard * decim - 20 * decim, plan.epoch)
+            assert time_reached(plan.start - guard * decim - 20 * decim, plan.epoch + OFFER_MARGIN)
             if expected:
                 assert bank.unsettled[0].miss_reason == MISS_ACQUIRING
 
-        # Warm starts keep the test on the window start
+        # Warm starts keep the test on the window start, without the margin
         bank = TrackingBank()
-        cfg = ChannelConfig(decim=decim, offsets=offsets, period=100_000, start=lead - guard * decim)
+        cfg = ChannelConfig(decim=decim, offsets=offsets, period=100_000, start=lead - guard * decim - OFFER_MARGIN)
         assert bank.enable(0, cfg, 1, True, now).seq == 0
+        bank = TrackingBank()
+        cfg = replace(cfg, start=cfg.start - 1)
+        assert bank.enable(0, cfg, 1, True, now).seq == 1
 
 
 def test_offered_window_after_a_result_keeps_the_epoch_for_the_snapshot():
-    print("tracking: after a result an offered window starts its snapshot epoch no earlier than the update epoch")
+    print("tracking: after a result an offered window starts its snapshot epoch OFFER_MARGIN after the update epoch")
     from ctr_model.constants import UPDATE_EPOCH, guard_rows
     from ctr_model.correlator import CORR_EMPTY
-    from ctr_model.tracking import TrackingBank
+    from ctr_model.tracking import LEAD_STEP, OFFER_MARGIN, TrackingBank
     decim, offsets = 256, 10
     guard = guard_rows(decim)
     cfg = ChannelConfig(decim=decim, offsets=offsets, period=81_408, start=200_000)
@@ -301,15 +307,63 @@ def test_offered_window_after_a_result_keeps_the_epoch_for_the_snapshot():
 
     # Close the window so that the next grid window passes only the plain test
     next_start = first.start + cfg.period
-    for close_time, expected in ((next_start - UPDATE_EPOCH - 20 * decim - guard * decim, 1),
-                                 (next_start - UPDATE_EPOCH - 20 * decim - guard * decim + 1, 2)):
+    latest = next_start - UPDATE_EPOCH - 20 * decim - guard * decim - OFFER_MARGIN
+    for close_time, expected in ((latest, 1), (latest + 1, 2)):
         bank = TrackingBank()
         window = bank.enable(0, cfg, 1, False, 1000)
         _, plan = bank.process(_Result(CORR_EMPTY), _Close(window, close_time), cfg, 1, False)
         assert plan.seq == expected and plan.offered, (close_time, plan.seq)
         snapshot_epoch = plan.start - guard * decim - 20 * decim
-        assert time_reached(snapshot_epoch, plan.epoch)
-        assert plan.epoch == close_time + UPDATE_EPOCH
+        assert time_reached(snapshot_epoch, plan.epoch + OFFER_MARGIN)
+        assert plan.epoch == close_time + UPDATE_EPOCH + LEAD_STEP * (expected - 1)
+
+    # A tracking window after a result needs no margin
+    bank = TrackingBank()
+    warm = replace(cfg, offsets=10)
+    window = bank.enable(0, warm, 1, True, 1000)
+    _, plan = bank.process(_Result(CORR_EMPTY), _Close(window, latest + guard * decim + OFFER_MARGIN), warm, 1,
+                           False)
+    assert plan.seq == 1 and not plan.offered
+
+
+def test_result_epoch_moves_with_each_window_that_cannot_settle():
+    print("tracking: after a result the update epoch moves by LEAD_STEP per window that cannot settle")
+    from ctr_model.constants import MISS_NOT_SETTLED, UPDATE_EPOCH
+    from ctr_model.correlator import CORR_OK
+    from ctr_model.tracking import LEAD, LEAD_STEP, MAX_PASSES, TrackingBank
+    now, period, decim, half = 5000, 32768, 64, 8
+
+    # Start MAX_PASSES + behind periods in the past, so the marked window's result finds its grid behind
+    for behind in (1, 40, MAX_PASSES - 1):
+        for late, passes in ((0, behind), (1, behind + 1)):
+            bank = TrackingBank()
+            marked_start = now + LEAD + LEAD_STEP * MAX_PASSES + 20 * decim - 1
+            cfg = ChannelConfig(decim=decim, offsets=16, period=period, lock_threshold=0,
+                                start=marked_start + half * decim - MAX_PASSES * period)
+            window = bank.enable(0, cfg, 0, True, now)
+            assert window.seq == MAX_PASSES and window.unsettled
+
+            # Close the marked window so that window MAX_PASSES + behind + 1 starts settle(R) after the moved epoch
+            target = window.start + (behind + 1) * period
+            close_time = target - 20 * decim - LEAD_STEP * behind - UPDATE_EPOCH + late
+            record, plan = bank.process(_Result(CORR_OK), _Close(window, close_time), cfg, 0, False)
+            assert record.miss_reason == MISS_NOT_SETTLED
+            assert plan.seq == MAX_PASSES + 1 + passes and not plan.unsettled, (behind, late, plan.seq)
+            assert plan.epoch == close_time + UPDATE_EPOCH + LEAD_STEP * passes
+            assert len(bank.unsettled) == passes
+            assert [item.seq for item in bank.unsettled] == list(range(MAX_PASSES + 1, MAX_PASSES + 1 + passes))
+            assert all(item.miss_reason == MISS_NOT_SETTLED for item in bank.unsettled)
+
+    # A grid still more than MAX_PASSES periods behind marks the window after the result again
+    bank = TrackingBank()
+    cfg = ChannelConfig(decim=decim, offsets=16, period=period, lock_threshold=0,
+                        start=now - (2 * MAX_PASSES + 10) * period)
+    window = bank.enable(0, cfg, 0, True, now)
+    assert window.seq == MAX_PASSES and window.unsettled
+    _, plan = bank.process(_Result(CORR_OK), _Close(window, now + 20_000), cfg, 0, False)
+    assert plan.seq == 2 * MAX_PASSES + 1 and plan.unsettled
+    assert plan.epoch == now + 20_000 + UPDATE_EPOCH + LEAD_STEP * MAX_PASSES
+    assert bank.channels[0].win_unsettled
 
 
 def test_start_epoch_moves_with_each_window_that_cannot_settle():
