@@ -19,6 +19,14 @@ SECOND = 28_125_000
 RATE_PER_HYPOTHESIS = 1_166_016
 RESULT_HAZARD = UPDATE_EPOCH
 CLOSE_LEEWAY = 300
+
+# Tracking bank latencies in cycles: the datapath, each further pass, and the worst time from a
+# window's close_time to its next window after a result. An enable is taken up to ENABLE_GAP_SAMPLES
+# before the sample that follows its write.
+ENABLE_LATENCY = 74
+PASS_CYCLES = 73
+RESULT_LATENCY_MAX = 51_287
+ENABLE_GAP_SAMPLES = 16
 QUEUE_STEPS = 64
 LOAD_CYCLES = 200
 READ_STALLS = 300
@@ -110,6 +118,7 @@ class OpenWindow:
     open_time: int
     close_time: int = None
     first_index: int = None
+    open_late: int = None
 
 
 @dataclass
@@ -410,7 +419,11 @@ class ChipModel:
         now = (time - 1) & TIME_MASK
         plan = self.bank.enable(channel, cfg, self.management.owners[channel], self.ctrl[channel] & 2, now)
         self._unsettled_records()
-        self._open_track(time, channel, plan)
+
+        # The bank takes the enable in the gap before sample time, and the window leaves the datapath
+        # 74 cycles later plus 73 for each window that could not settle
+        leaves = (ENABLE_LATENCY + PASS_CYCLES * plan.seq) // CYCLES_PER_SAMPLE
+        self._open_track(time, channel, plan, (time - 1 + leaves - ENABLE_GAP_SAMPLES, time + 1 + leaves))
 
     def _stop_channel(self, time, channel):
         outstanding = self.bank.disable(channel)
@@ -451,13 +464,14 @@ class ChipModel:
         close.samples_i = close.samples_q = None
         window.close_time = close.close_time
 
-    def _open_track(self, time, channel, plan):
+    def _open_track(self, time, channel, plan, opens):
+        """Queue a window that the capture opens between the two times of opens."""
         self.plans.append((time, channel, plan))
         slot = self.slots[channel]
         slot.update(NcoUpdate(plan.epoch, plan.nco_freq, plan.nco_rate, plan.decim))
         close = Close(slot=channel, channel=channel, client=plan.client, seq=plan.seq, generation=plan.generation,
                       kind=plan.kind, buffer=channel, burst=0, start=plan.start, length=plan.length, cfg=plan.cfg)
-        self.windows[channel] = OpenWindow(close, time)
+        self.windows[channel] = OpenWindow(close, opens[0], open_late=opens[1])
         if plan.offered:
             self._offer(time, channel, plan)
 
@@ -468,7 +482,10 @@ class ChipModel:
         close = window.close
         stream = self.slots[close.slot]
         decim = close.cfg.decim
-        target = close.start + group_delay(decim) + (close.length + 1) * decim
+
+        # Run no further than the window needs, also for a window opened after its start
+        begin = close.start if wrap(close.start - window.open_time, 48) > 0 else window.open_time
+        target = begin + group_delay(decim) + (close.length + 1) * decim
         limit = self.length if limit is None else min(limit, self.length)
         stream.advance(min(target, limit))
         while True:
@@ -479,6 +496,13 @@ class ChipModel:
                 hits = np.nonzero(late & delivered)[0]
                 if len(hits):
                     window.first_index = int(hits[0])
+
+                    # A window opened after its start begins at the first output after the open
+                    opens = window.open_late
+                    if opens is not None and outputs.sample_time[hits[0]] + DELIVERY_DELAY < opens:
+                        raise CaseHazard(f"window {close.seq} of channel {close.channel} starts at {close.start}, "
+                                         f"before its open at {window.open_time} to {opens}, and an output "
+                                         f"of its slot is delivered in between")
             if window.first_index is not None and len(outputs) >= window.first_index + close.length:
                 break
             if stream.slot.time >= limit:
@@ -956,4 +980,7 @@ class ChipModel:
         self.records.append(record)
         self._unsettled_records()
         if plan is not None:
-            self._open_track(close.close_time + 1, channel, plan)
+            passes = (plan.seq - close.seq - 1) & 0xFFFFFFFF
+            opens = (close.close_time + 1 + (ENABLE_LATENCY + PASS_CYCLES * passes) // CYCLES_PER_SAMPLE,
+                     close.close_time + 2 + (RESULT_LATENCY_MAX + PASS_CYCLES * passes) // CYCLES_PER_SAMPLE)
+            self._open_track(close.close_time + 1, channel, plan, opens)
