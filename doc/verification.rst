@@ -524,9 +524,10 @@ records differ between builds.
        window 82 samples past the earliest settled start of a tracking
        window. The first window it offers once its client gets a slot must
        be captured. The preparation fails unless that offer follows the
-       load and every snapshot epoch of the channel is no earlier than its
-       window's update epoch, and the testbench compares the acquisition
-       registers and ``OFFER_SKIPS`` of the two acquiring clients.
+       load and every snapshot epoch of the channel is at least
+       ``OFFER_MARGIN`` samples after its window's update epoch, and the
+       testbench compares the acquisition registers and ``OFFER_SKIPS`` of
+       the two acquiring clients.
    * - ``refill_after_enable``
      - Three warm starts whose ``START`` lies 255 periods before their
        window 255, so 255 windows cannot settle. The first channel's window
@@ -537,6 +538,18 @@ records differ between builds.
        marked, and their records are misses with ``MISS_NOT_SETTLED``. The
        preparation fails unless the counts, the update time and the marks
        are as stated.
+   * - ``catch_up_after_result``
+     - Three warm starts more than 255 periods back, whose window 255 is
+       opened marked with its start already past. Its result finds the grid
+       50 periods behind. The first channel's window 306 starts exactly
+       settle(*R*) after the update epoch moved by 50 × ``LEAD_STEP`` and is
+       measured. The second channel's window starts one sample earlier, so
+       window 307 is opened, where an epoch left unmoved after the result
+       would have opened window 306. The third channel's grid is 205
+       periods further back, so its 255 windows after the result cannot
+       settle and window 511 is opened marked, and its record is a miss
+       although the window holds a burst. The preparation fails unless the
+       counts, the epochs and the marks are as stated.
 
 Some checks need more windows than a top-level run can take, or test a rule
 on both sides of its limit, so they run as reference model self-tests
@@ -548,12 +561,16 @@ to the design bit for bit:
   period and at 281,250 samples and for pole 0 at ``PERIOD_MAX``
   (28,125,000 samples), the longest period that ``PERIOD`` takes, with the
   gains of each computed by the placement formulas,
-* the settling test of an offered acquiring window on its snapshot start,
-  after a cold start and after a result, at *R* = 64 and 256, on both sides
-  of the limit,
+* the settling test of an offered acquiring window on its snapshot start
+  with ``OFFER_MARGIN``, after a cold start and after a result, at *R* = 64
+  and 256, on both sides of the limit,
 * the update epoch of a start after 1, 54, 55 and 254 windows that cannot
   settle, and the marked window after ``MAX_PASSES``, whose result is read
   as unsettled,
+* the update epoch after a result after 1, 40 and 254 windows that cannot
+  settle, on both sides of the limit, and a window marked again after the
+  result of a marked window whose grid is still more than 255 periods
+  behind,
 * the hand-off search, accepted after ``HANDOFF_PASSES`` propagations and
   refused after one more,
 * the write rules of ``PERIOD``, ``ACQ`` and ``IRQ_THRESHOLD``, and the

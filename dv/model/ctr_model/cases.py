@@ -10,10 +10,11 @@ import numpy as np
 from scipy.optimize import brentq
 
 from . import regs
-from .constants import (CYCLES_PER_SAMPLE, MISS_ACQUIRING, MISS_NOT_SETTLED, SAMPLE_RATE, UPDATE_EPOCH, guard_rows,
-                        hz_per_s_to_rate_word, hz_to_freq_word)
+from .constants import (CYCLES_PER_SAMPLE, MISS_ACQUIRING, MISS_NOT_SETTLED, SAMPLE_RATE, TIME_MASK, UPDATE_EPOCH,
+                        guard_rows, hz_per_s_to_rate_word, hz_to_freq_word)
 from .dma import CaseHazard, run_rings
 from .fixed import ChipModel
+from .tracking import LEAD_STEP, OFFER_MARGIN, time_reached, wrap
 from .scenario import (BurstSource, LinearTrajectory, OrbitTrajectory, Orbit, Receiver, Scenario,
                        overhead_orbit, pack_stream, quantize)
 
@@ -345,18 +346,19 @@ def check_crossing(case, model, sources, spec, log):
 def check_capture(case, model, spec, log):
     """The first offer of a channel after a time is captured behind a full correlator.
 
-    Every offered window of the channel must put its snapshot epoch at least UPDATE_EPOCH after the
-    close that produced the offer, which is the bound that lets the offer reach the scheduler in time.
-    The close before the captured offer must meet the tracking load that the case is built for.
+    Every offered window of the channel must put its snapshot epoch at least OFFER_MARGIN after its
+    own update epoch, which is the bound that lets the offer reach the scheduler in time. The close
+    before the captured offer must meet the tracking load that the case is built for.
     """
     channel, after = spec["channel"], spec["after"]
     offers = [(time, plan) for time, number, plan in model.plans if number == channel and plan.offered]
     for time, plan in offers:
         decim = plan.decim
         snapshot_epoch = plan.start - (guard_rows(decim) + 20) * decim
-        if snapshot_epoch - plan.epoch < 0:
+        if snapshot_epoch - plan.epoch < OFFER_MARGIN and not plan.unsettled:
             raise CaseCheckFailed(f"window {plan.seq} of channel {channel} puts its snapshot epoch "
-                                  f"{plan.epoch - snapshot_epoch} samples before its update epoch")
+                                  f"{snapshot_epoch - plan.epoch} samples after its update epoch, "
+                                  f"less than {OFFER_MARGIN}")
     skipped = [item for item in model.epoch_skips if item[1] == channel]
     if skipped:
         raise CaseCheckFailed(f"channel {channel}: capture skipped for its epoch at windows "
@@ -424,6 +426,57 @@ def check_refill(case, model, spec, log):
         raise CaseCheckFailed(f"channel {channel}: refilled window {plan.seq} is not measured")
 
 
+def check_catch_up(case, model, spec, log):
+    """The windows after one result cannot settle, and the epoch moves by LEAD_STEP for each of them.
+
+    The window after them must be opened with its slot refilled behind the moved epoch, or marked
+    after MAX_PASSES. With unmoved_passes the check also asks that an epoch left where the first
+    window put it would have opened a window after that many passes, so the case tells the two
+    rules apart.
+    """
+    channel, after, passes = spec["channel"], spec["after"], spec["passes"]
+    results = [record for record in model.records
+               if record.channel == channel and record.seq == after and not record.unsettled]
+    if not results:
+        raise CaseCheckFailed(f"channel {channel} writes no record of window {after}")
+    close = results[0].close_time
+    opened = [plan for time, number, plan in model.plans if number == channel and time == close + 1]
+    if not opened:
+        raise CaseCheckFailed(f"channel {channel} opens no window after the result of window {after}")
+    plan = opened[0]
+    skipped = sorted((record for record in model.records if record.channel == channel and record.unsettled
+                      and 0 < (record.seq - after) & 0xFFFFFFFF <= passes), key=lambda record: record.seq)
+    if len(skipped) != passes or plan.seq != (after + 1 + passes) & 0xFFFFFFFF:
+        raise CaseCheckFailed(f"channel {channel}: {len(skipped)} windows after the result of window {after} "
+                              f"cannot settle and window {plan.seq} is opened, the case needs {passes}")
+    first_epoch = close + UPDATE_EPOCH
+    if plan.epoch != (first_epoch + LEAD_STEP * passes) & TIME_MASK:
+        raise CaseCheckFailed(f"channel {channel}: window {plan.seq} has epoch {plan.epoch}, not "
+                              f"{first_epoch} moved by {LEAD_STEP * passes}")
+
+    # Count the passes that an unmoved epoch would have taken
+    decim, half = plan.decim, plan.cfg.offsets >> 1
+    unmoved = passes
+    for index, record in enumerate(skipped):
+        start = ((record.toa + 32) >> 6) - half * decim
+        if time_reached(start, first_epoch + 20 * decim):
+            unmoved = index
+            break
+    record = next(record for record in model.records if record.channel == channel and record.seq == plan.seq)
+    margin = wrap(plan.start - plan.epoch, 48) - 20 * decim
+    log(f"case: channel {channel} opens window {plan.seq} after {passes} windows that cannot settle behind "
+        f"the result of window {after}, {margin} samples past its refill "
+        f"({'marked unsettled' if plan.unsettled else 'measured' if record.flags & 1 else 'a miss'}); "
+        f"an unmoved epoch would open it after {unmoved}")
+    if spec.get("marked", False) != plan.unsettled:
+        raise CaseCheckFailed(f"channel {channel}: window {plan.seq} is {'' if plan.unsettled else 'not '}marked")
+    if "unmoved_passes" in spec and unmoved != spec["unmoved_passes"]:
+        raise CaseCheckFailed(f"channel {channel}: an unmoved epoch would open a window after {unmoved} passes, "
+                              f"the case needs {spec['unmoved_passes']}")
+    if not plan.unsettled and spec.get("measured", True) and not record.flags & 1:
+        raise CaseCheckFailed(f"channel {channel}: refilled window {plan.seq} is not measured")
+
+
 def signed32(value):
     value &= 0xFFFFFFFF
     return value - (1 << 32) if value >> 31 else value
@@ -463,6 +516,8 @@ def run_case(case, build="default", log=print):
             check_capture(case, model, spec, log)
         elif spec["kind"] == "refill":
             check_refill(case, model, spec, log)
+        elif spec["kind"] == "catch_up":
+            check_catch_up(case, model, spec, log)
         else:
             raise ValueError(f"unknown check {spec['kind']}")
 

@@ -137,3 +137,30 @@ def test_refill_check_needs_the_most_passes_and_the_mark():
     case["expect"][1]["marked"] = False
     with pytest.raises(CaseCheckFailed, match="marked"):
         run_case(case, log=lambda *args: None)
+
+
+def test_catch_up_check_needs_the_moved_epoch(monkeypatch):
+    print("cases: the catch-up check stops a case whose epoch does not move after a result")
+    from ctr_model.cases import CaseCheckFailed
+    from ctr_model import tracking
+    case = load_case("catch_up_after_result")
+    case["expect"][1]["passes"] = 50
+    with pytest.raises(CaseCheckFailed, match="cannot settle"):
+        run_case(case, log=lambda *args: None)
+
+    # With the epoch left where the first window put it, channel 4 opens window 306
+    monkeypatch.setattr(tracking, "LEAD_STEP", 0)
+    case = load_case("catch_up_after_result")
+    case["expect"] = case["expect"][1:2]
+    with pytest.raises(CaseCheckFailed, match="cannot settle"):
+        run_case(case, log=lambda *args: None)
+
+
+def test_window_opened_after_its_start_needs_a_known_first_output():
+    print("cases: a window opened after its start stops the case when an output meets the open")
+    from ctr_model.dma import CaseHazard
+    case = load_case("catch_up_after_result")
+    for channel in case["channels"]:
+        channel["enable_at"] = 16
+    with pytest.raises(CaseHazard, match="before its open"):
+        run_case(case, log=lambda *args: None)
