@@ -58,8 +58,23 @@ The queue has an entry for every channel, and a channel offers its next
 window only after its previous window has closed, which is far longer than
 the queue takes to drain (see `Skipped offers`_). So the queue fills only
 when channels are disabled and enabled again while their earlier offers
-still wait. An offer that finds the queue full is skipped and counted, and
-its channel becomes a waiting channel as described below.
+still wait. An offer that arrives while the queue holds 24 offers is
+refused, even in a cycle in which the head is taken, because the queue's
+ready depends on its count alone. The refused offer is skipped and counted
+for its ``window.client``, whatever its generation. Its channel becomes a
+waiting channel as described below only if, in the cycle after the offer
+arrived, the offer's generation is still the channel's present generation.
+An offer that is already in the queue when its channel's generation
+changes keeps its entry and is ignored when it is taken, so a generation
+change never empties the queue by itself.
+
+An offer and a close can arrive in the same cycle. Both are accepted, and
+the close is taken first. An offer of the closing capture's channel that
+reaches the head of the queue later therefore finds the capture closed and
+is decided at once. If the offer is being decided when the close arrives,
+the close waits, and the offer is held as described in `Snapshot capture`_
+and decided when the close is taken. Either way the same window is
+captured.
 
 An offer is ignored when its generation differs from the channel's present
 generation, or when the channel's job is queued, running or verifying.
@@ -88,10 +103,20 @@ offer arrived, behind every channel that is already waiting. A channel whose
 job is queued, running or verifying never waits.
 
 A waiting channel keeps its place until it starts a collection or its
-generation changes. Among the waiting channels of one client, the one that
-started waiting first is served first. A channel that is not waiting (for
-example one whose job has just finished) goes behind every waiting channel of
-its client. So channels searching for absent satellites cannot keep another
+generation changes, and a further skipped offer of a waiting channel leaves
+its place unchanged. A wait is recorded one cycle after the decision that
+started it, or two cycles after the overflowed offer arrived. Among the
+waiting channels of one client, the one whose wait was recorded first is
+served first. At most one wait of each kind can be recorded in a cycle, and
+when a decision and an overflow record waits of two channels in the same
+cycle, the channel of the decision goes first. When both are of the same
+channel, the wait is recorded once, at the place of the decision. A channel
+that stops waiting, because it started a collection or its generation
+changed, loses its place, and if it waits again it goes behind every
+waiting channel of its client. The scheduler sees a generation change one
+cycle late, so in that cycle the channel still counts as waiting. A channel
+that is not waiting (for example one whose job has just finished) goes
+behind every waiting channel of its client. So channels searching for absent satellites cannot keep another
 channel of the same client from ever acquiring. For example, with a slot quota
 of 2 and three channels whose windows start 0.1 ms apart, the third channel
 gets a slot as soon as one of the first two finishes its collection, and the
@@ -173,26 +198,66 @@ In the cycle in which the NCO update would be sent, the scheduler checks the
 epoch. If the present time has reached *E* (``time_reached(now, E)``), the
 capture is skipped and counted, and the job stays at burst *k* for the
 channel's next window. Otherwise the update is sent in that cycle and the
-window is opened after it. The bank offers a window only when the
-snapshot's epoch is at least ``OFFER_MARGIN`` samples (512 cycles) after the
-epoch of the bank's own update, and an offer is decided in fewer cycles than
-that. So the check can fire only when the bank's update was late itself, or
-for a window that the bank opened after ``MAX_PASSES`` windows that could not
-settle.
-While a job's capture is open, further offers of that channel are skipped and
-counted.
+window is opened after it.
 
-The tracking bank offers a window only if its snapshot start (*S* - *G* ×
-*R*) passes the bank's settling test, so *E* is never earlier than the update
-epoch of the offered window, ``UPDATE_EPOCH`` samples after the close that
-produced the offer. The offer leaves the bank with that window's NCO update,
-at least 551 cycles before *E* whatever the tracking load (see the tracking
-bank's "Update timing"), and at least 928 cycles before *E* for the first
-windows after an enable. The check stays as a safety, and it can no longer
-fire when the update is sent within 551 cycles of the offer leaving the
-bank. It can still fire when the offer waits longer behind the offers and
-closes ahead of it, or for a window that the bank opened after
-``MAX_PASSES`` windows that could not settle.
+The tracking bank offers a window only when the epoch of its snapshot is at
+least ``OFFER_MARGIN`` samples (512 cycles) after the epoch of the bank's
+own update, and the offer leaves the bank with that update. The offer
+therefore reaches the scheduler at least 14,761 cycles before *E* after a
+result and at least 1,440 cycles before *E* after an enable (see the
+tracking bank's "Update timing"). An offer that is not held is decided
+within 568 cycles of its arrival (see `Skipped offers`_), so for such an
+offer the check can fire only when the bank's update was late itself, or
+for a window that the bank opened after ``MAX_PASSES`` windows that could
+not settle. For a held offer it fires when the capture that held it closes
+too late, which condition 1 of the `Waiting bound`_ rules out.
+
+Held continuations
+------------------
+
+The tracking bank offers a channel's next window soon after the channel's
+window closes, but the snapshot of that window runs *G* × *R* samples past
+the window, so the capture of the same collection is normally still open
+when the next offer is taken. Such an offer is held, not skipped. Each
+acquisition slot has one held offer register, and an offer of the present
+generation whose channel's job is collecting with its own capture open is
+written to the register of the collection's slot. The offer is decided when
+the close of that capture is taken, as if it had just been taken from the
+queue, after the close has updated the job. So a collection captures
+consecutive windows whenever the epoch check allows, and for *P* of up to
+1 s it never restarts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Close of the capture
+     - Outcome of the held offer
+   * - Kept, and not of burst *B* - 1
+     - Continues the collection with burst *k* + 1
+   * - Kept, and of burst *B* - 1
+     - Ignored, because the job is queued
+   * - Aborted or unsettled, generation unchanged
+     - Captures burst *k* again
+   * - After a generation change
+     - Ignored, because its generation is old
+
+A held offer waits for the close only. The close reaches the scheduler
+within 4,672 cycles of the frame of its ``close_time`` (the bound of the
+tracking bank's "Update timing", which holds for the snapshot stream as
+well). It then waits for at most one offer in progress and for the closes
+ahead of it. An offer takes at most 19 cycles when the pool answers at
+once. A close with a held offer takes 14 cycles and sends its NCO update in
+the 13th, and a close without one takes 2. The update of a held
+continuation is therefore sent within 4,672 + 19 + 8 × 14 = 4,803 cycles
+(301 samples) of its capture's ``close_time``, unless the pool delays a
+reservation or a release.
+
+If a second offer of the same collection arrives while one is held, which
+happens only when ``PERIOD`` is below the snapshot's span, the held offer is
+skipped and counted and the newer one is held in its place. The register of
+a slot is empty whenever the slot is free, because an offer is held only
+while the slot's capture is open and is decided at that capture's close.
 
 Snapshot closes
 ---------------
@@ -206,6 +271,7 @@ snapshot window asked for to the first sample that the slot delivered, and
 the engine uses it to place each burst's rows. After burst *B* - 1 it also
 keeps the whole close event, frees the collection's slot, and the job
 enters the queued state and joins the tail of its client's capture queue.
+A held offer of the slot is then decided (see `Held continuations`_).
 
 Skipped offers
 --------------
@@ -235,10 +301,12 @@ Only skips count.
      - Skipped and counted, and the channel waits
    * - Channel idle and none of the above
      - Starts a collection (one capture, or a skip at the epoch check below)
-   * - Channel collecting with a capture open (of its own or of an older
-       collection)
-     - Skipped and counted. The channel waits if the collection is an older
-       one.
+   * - Channel collecting with its own capture open
+     - Held for the collection's slot and decided at the capture's close,
+       with one of the outcomes of this table. An offer already held there
+       is skipped and counted.
+   * - Channel collecting with a capture of an older collection open
+     - Skipped and counted, and the channel waits
    * - Channel collecting without a capture open
      - Continues the collection (one capture, or a skip at the epoch check
        below). An older collection is freed first and the offer is then
@@ -248,17 +316,21 @@ Only skips count.
 
 So for each client the count equals the offers of its channels less the
 ignored offers and the captures sent (``update_valid_o``, one for each
-opened snapshot window). It moves two cycles after the offer is decided, or
-two cycles after the offer met a full queue.
+opened snapshot window). A held offer is not yet an outcome, and it counts
+only once it is decided. The count moves two cycles after the offer is
+decided, or two cycles after the offer met a full queue.
 
-Offers are decided one at a time in arrival order. An offer takes 2 cycles
-when it is ignored or skipped in the first step, 8 when the pool refuses, 13
-when it continues a collection and 19 when it starts one. Each waiting
-snapshot close goes first and takes 2 cycles. An offer is therefore decided
-within 24 × 19 + 8 × 2 = 472 cycles of its arrival, and its skip is counted by
-474 cycles, unless a generation changes meanwhile (an aborted snapshot closes
-early, and freeing an older collection waits for the buffer release). A read of ``OFFER_SKIPS`` 480 or more cycles
-after the last offer shows every skip.
+Offers are decided one at a time in arrival order, and held offers at the
+closes that release them. An offer takes 2 cycles when it is ignored,
+skipped or held in the first step, 8 when the pool refuses, 13 when it
+continues a collection and 19 when it starts one. Each waiting snapshot
+close goes first and takes 2 cycles, or 14 when it releases a held offer.
+An offer that is not held is therefore decided within 24 × 19 + 8 × 14 =
+568 cycles of its arrival, and its skip is counted by 570 cycles, unless a
+generation changes meanwhile (an aborted snapshot closes early, and freeing
+an older collection waits for the buffer release). A read of
+``OFFER_SKIPS`` 576 or more cycles after the last offer and after the close
+of every open capture shows every skip.
 
 Waiting bound
 -------------
@@ -274,9 +346,23 @@ set up or check from the registers:
 #. Every acquiring channel of the client has a ``PERIOD`` of at most *P*
    and offers each window at most *P* samples before the window starts (the
    tracking bank offers a window when the one before it has closed, and the
-   first one when the channel is enabled). *P* is at least
-   (320 + *G*) × *R*, so a snapshot closes and frees its slot within one
-   period of its window's start.
+   first one when the channel is enabled). Each of these channels has a
+   ``PERIOD`` of at least
+
+      max((``offsets`` + 292 + *G*) × *R* + 4,128, (356 + 2\ *G*) × *R* + 302)
+
+   samples, with its own ``offsets``, *R* and *G*. The first term lets the
+   bank offer every window. A window's ``close_time`` is at most
+   (``offsets`` + 272) × *R* samples after its start (the stamp of its last
+   sample plus the filter delay of 17 *R* + 1), and the next snapshot must
+   start ``EPOCH`` + settle(*R*) + ``OFFER_MARGIN`` = 4,096 + 20 *R* + 32
+   samples after that, *G* × *R* before its window. The second term lets
+   every held continuation send its update before its epoch. A snapshot
+   closes at most (336 + *G*) × *R* samples after its window's start, the
+   held offer sends its update within 301 samples of that (see `Held
+   continuations`_), and the next snapshot's epoch lies (*G* + 20) × *R*
+   samples before the next window. At *R* = 64 with 64 offsets (*G* = 36)
+   the bound is 29,216 samples.
 #. Every reservation of the client is granted (its ``BUF_QUOTA``, less the
    buffers of its held sets, covers its collections and its jobs that wait
    for the engine or for verification).
@@ -712,6 +798,9 @@ a form that a bounded proof can take (one expression per assertion).
      - While a channel waits, its client is granted at most as many
        collections as there were channels waiting ahead of it, plus one
        reservation already under way, when it started waiting
+   * - ``HeldOnlyWhileCapturing``
+     - An offer is held only on a busy slot whose collection has its
+       capture open
    * - ``FreeHeldBuffer``
      - Only buffers held by a job or a set are freed
 
