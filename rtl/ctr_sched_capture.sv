@@ -112,6 +112,8 @@ module ctr_sched_capture
 
   // Acquisition slots, each held by one collection
   logic [NUM_ACQ_SLOTS-1:0] slot_busy_q;
+  logic [NUM_ACQ_SLOTS-1:0] held_q;
+  acq_window_t [NUM_ACQ_SLOTS-1:0] held_offer_q;
   client_t [NUM_ACQ_SLOTS-1:0] slot_client_q;
   sample_time_t [NUM_ACQ_SLOTS-1:0] slot_start_q;
   logic signed [NUM_ACQ_SLOTS-1:0][31:0] slot_freq_q;
@@ -142,12 +144,12 @@ module ctr_sched_capture
   client_t overflow_client_q;
 
   // Channels that start waiting at a full offer queue
-  logic overflow_wait;
   channel_t overflow_channel_q;
   generation_t overflow_generation_q;
   logic overflow_insert;
-  generation_t overflow_generation;
-  logic overflow_waiting;
+  logic [NUM_CHANNELS-1:0] overflow_onehot_q;
+  logic [NUM_CHANNELS-1:0] overflow_eligible;
+  logic [NUM_CHANNELS-1:0] wait_onehot_q;
 
   // Offer queue
   logic offer_ready;
@@ -166,7 +168,6 @@ module ctr_sched_capture
   chan_job_t sweep_job;
   chan_job_t channel_job;
   chan_job_t set_job;
-  chan_job_t overflow_job;
   // verilator lint_on UNUSEDSIGNAL
   decim_t ratio;
   logic [2:0] job_bursts;
@@ -181,6 +182,8 @@ module ctr_sched_capture
   logic offer_current;
   logic close_kept;
   logic close_last;
+  logic offer_own_capture;
+  logic offer_hold;
   logic [16:0] guard_product;
   // The low word of the rate product is below the frequency LSB and is dropped
   // verilator lint_off UNUSEDSIGNAL
@@ -230,6 +233,11 @@ module ctr_sched_capture
   assign close_kept = !close_q.aborted && !close_q.unsettled &&
       close_job.state == JOB_COLLECTING && close_job.generation == close_q.window.generation;
   assign close_last = 3'(close_q.window.burst) + 3'd1 == close_job.bursts;
+
+  // Hold a current offer whose collection still has its own capture open
+  assign offer_own_capture = offer_job.state == JOB_COLLECTING && offer_job.capturing &&
+      offer_job.generation == offer_q.window.generation;
+  assign offer_hold = step_q == STEP_WINDOW && offer_current && offer_own_capture;
 
   // Find a collection left behind by a generation change
   assign sweep_job = jobs_q[channel_entry(sweep_q)];
@@ -396,6 +404,8 @@ module ctr_sched_capture
       freq_q <= '0;
       slot_q <= '0;
       slot_busy_q <= '0;
+      held_q <= '0;
+      held_offer_q <= '0;
       slot_client_q <= '0;
       slot_start_q <= '0;
       slot_freq_q <= '0;
@@ -423,6 +433,10 @@ module ctr_sched_capture
           channel_q <= offer_channel;
           slot_q <= free_slot;
           step_q <= STEP_IDLE;
+          if (offer_hold) begin
+            held_q[offer_job.slot] <= 1'b1;
+            held_offer_q[offer_job.slot] <= offer_q;
+          end
           if (offer_current) begin
             if (offer_job.state == JOB_IDLE) begin
               if (slot_available) begin
@@ -535,6 +549,13 @@ module ctr_sched_capture
             end
           end
           step_q <= STEP_IDLE;
+
+          // Decide the offer that waited for this close
+          if (held_q[close_slot]) begin
+            held_q[close_slot] <= 1'b0;
+            offer_q <= held_offer_q[close_slot];
+            step_q <= STEP_WINDOW;
+          end
         end
 
         STEP_FREE: begin
@@ -574,26 +595,34 @@ module ctr_sched_capture
       overflow_q <= 1'b0;
       overflow_client_q <= '0;
       overflow_channel_q <= '0;
+      overflow_onehot_q <= '0;
       overflow_generation_q <= '0;
     end else begin
       overflow_q <= overflow;
       if (overflow) begin
-        overflow_client_q <= acq_window_i.window.client;
+        overflow_client_q  <= acq_window_i.window.client;
         overflow_channel_q <= channel_entry(acq_window_i.window.channel);
+        for (int unsigned n = 0; n < NUM_CHANNELS; n++) begin
+          overflow_onehot_q[n] <= acq_window_i.window.channel == channel_t'(n);
+        end
         overflow_generation_q <= acq_window_i.window.generation;
       end
     end
   end
 
   // Let a skipped current offer of a channel without a live collection wait
-  assign overflow_job = jobs_q[channel_entry(overflow_channel_q)];
-  assign overflow_generation = chan_generation_i[channel_entry(overflow_channel_q)];
-  assign overflow_waiting = waiting[channel_entry(overflow_channel_q)];
-  assign overflow_wait = overflow_q && overflow_generation_q == overflow_generation &&
-      (overflow_job.state == JOB_IDLE ||
-       (overflow_job.state == JOB_COLLECTING && overflow_job.generation != overflow_generation_q));
-  assign overflow_insert = overflow_wait && !overflow_waiting &&
-      !(wait_update_q && wait_channel_q == overflow_channel_q);
+  // Every channel is tested and the one-hot channel picks the result, so the
+  // table writes below need no channel decode after the test.
+  always_comb begin
+    for (int unsigned n = 0; n < NUM_CHANNELS; n++) begin
+      overflow_eligible[n] = chan_generation_i[n] == overflow_generation_q &&
+          (jobs_q[n].state == JOB_IDLE ||
+           (jobs_q[n].state == JOB_COLLECTING && jobs_q[n].generation != overflow_generation_q));
+    end
+  end
+
+  assign overflow_insert = overflow_q && (overflow_onehot_q & overflow_eligible & ~waiting &
+      ~(wait_update_q ? wait_onehot_q : '0)) != '0;
 
   // Record a wait a cycle after it starts
   // The waiters and their order are read only in the window step and, for the
@@ -604,12 +633,16 @@ module ctr_sched_capture
     if (!rst_ni) begin
       wait_update_q <= 1'b0;
       wait_channel_q <= '0;
+      wait_onehot_q <= '0;
       wait_update_client_q <= '0;
       wait_update_generation_q <= '0;
     end else begin
       wait_update_q <= wait_start;
       if (wait_start) begin
         wait_channel_q <= offer_channel;
+        for (int unsigned n = 0; n < NUM_CHANNELS; n++) begin
+          wait_onehot_q[n] <= offer_channel == channel_t'(n);
+        end
         wait_update_client_q <= offer_client;
         wait_update_generation_q <= offer_q.window.generation;
       end
@@ -628,24 +661,39 @@ module ctr_sched_capture
       // generation inputs off the grant path, and a change is seen a cycle late.
       generation_q <= chan_generation_i;
 
-      if (wait_update_q) begin
-        wait_q[wait_channel_q] <= 1'b1;
-        wait_client_q[wait_channel_q] <= wait_update_client_q;
-        wait_generation_q[wait_channel_q] <= wait_update_generation_q;
-        for (int unsigned n = 0; n < NUM_CHANNELS; n++) begin
-          older_q[wait_channel_q][n] <= 1'b0;
-          older_q[n][wait_channel_q] <= 1'b1;
+      // End the wait of a channel whose generation changed, so that a 4-bit
+      // generation that wraps around never revives an old wait
+      for (int unsigned n = 0; n < NUM_CHANNELS; n++) begin
+        if (wait_q[n] && wait_generation_q[n] != generation_q[n]) begin
+          wait_q[n] <= 1'b0;
         end
       end
 
-      // Queue an overflowed channel behind every waiter, even one added in this cycle
-      if (overflow_insert) begin
-        wait_q[overflow_channel_q] <= 1'b1;
-        wait_client_q[overflow_channel_q] <= overflow_client_q;
-        wait_generation_q[overflow_channel_q] <= overflow_generation_q;
-        for (int unsigned n = 0; n < NUM_CHANNELS; n++) begin
-          older_q[overflow_channel_q][n] <= 1'b0;
-          older_q[n][overflow_channel_q] <= 1'b1;
+      // Put a channel behind every waiter, the decided one first
+      for (int unsigned a = 0; a < NUM_CHANNELS; a++) begin
+        if (wait_update_q && wait_onehot_q[a]) begin
+          wait_q[a] <= 1'b1;
+          wait_client_q[a] <= wait_update_client_q;
+          wait_generation_q[a] <= wait_update_generation_q;
+        end
+        if (overflow_insert && overflow_onehot_q[a]) begin
+          wait_q[a] <= 1'b1;
+          wait_client_q[a] <= overflow_client_q;
+          wait_generation_q[a] <= overflow_generation_q;
+        end
+        for (int unsigned b = 0; b < NUM_CHANNELS; b++) begin
+          if (wait_update_q && wait_onehot_q[a]) begin
+            older_q[a][b] <= 1'b0;
+          end
+          if (wait_update_q && wait_onehot_q[b]) begin
+            older_q[a][b] <= 1'b1;
+          end
+          if (overflow_insert && overflow_onehot_q[a]) begin
+            older_q[a][b] <= 1'b0;
+          end
+          if (overflow_insert && overflow_onehot_q[b]) begin
+            older_q[a][b] <= 1'b1;
+          end
         end
       end
 
@@ -731,7 +779,8 @@ module ctr_sched_capture
   assign skip = (step_q == STEP_ISSUE && !update_valid_o) ||
       (step_q == STEP_RESERVE_WAIT && reserve_done_i && !reserve_granted_i) ||
       (step_q == STEP_WINDOW && offer_current &&
-       ((offer_job.state == JOB_COLLECTING && offer_job.capturing) ||
+       ((offer_job.state == JOB_COLLECTING && offer_job.capturing &&
+         (!offer_own_capture || held_q[offer_job.slot])) ||
         (offer_job.state == JOB_IDLE && !slot_available)));
 
   // Register the decision first, so the slot search stays off the counters
@@ -838,6 +887,11 @@ module ctr_sched_capture
   `CTR_ASSERT(CloseOfAcqSlot,
               !snap_close_valid_i || snap_close_i.window.slot >= slot_t'(FIRST_ACQ_SLOT))
   `CTR_ASSERT(OneCapturePerJob, !update_valid_o || !channel_job.capturing)
+  `CTR_ASSERT(HeldOnlyWhileCapturing, !offer_hold || slot_busy_q[offer_job.slot])
+  `CTR_ASSERT(HeldOnBusySlot,
+              step_q != STEP_CLOSE || !held_q[close_slot] || slot_busy_q[close_slot])
+  `CTR_COVER(HeldOfferReplaced, offer_hold && held_q[offer_job.slot])
+  `CTR_COVER(HeldOfferTaken, step_q == STEP_CLOSE && held_q[close_slot])
   `CTR_ASSERT(SetOnlyBusyJobs, !set_valid_i[0] || set_job.state inside {JOB_QUEUED, JOB_RUNNING})
   `CTR_ASSERT(GrantOnlyOldestWaiter, !passed_younger)
   `CTR_ASSERT(WaitPassedOnlyByEarlier, !passed_early)
