@@ -29,6 +29,11 @@ module ctr_sched_tb
   longint cycle;
   sample_time_t now;
 
+  // Offer lead of the tracking bank model, and a jump of the sample time that
+  // lets a test skip the idle part of a long period
+  int offer_lead;
+  longint time_offset;
+
   // Registers
   logic psel;
   logic penable;
@@ -293,7 +298,7 @@ module ctr_sched_tb
       .rst_ni             (rst_n),
       .now_i              (now),
       .cycle_i            (cycle),
-      .offer_lead_i       (OFFER_LEAD),
+      .offer_lead_i       (offer_lead),
       .corr_cycles_i      (CORR_CYCLES),
       .chan_cfg_i         (chan_cfg),
       .chan_owner_i       (chan_owner),
@@ -341,10 +346,56 @@ module ctr_sched_tb
       now   <= '0;
     end else begin
       cycle <= cycle + 1;
-      if (cycle % CYCLES_PER_SAMPLE == CYCLES_PER_SAMPLE - 1) begin
-        now <= now + 1'b1;
+      now   <= sample_time_t'((cycle + 1) / CYCLES_PER_SAMPLE + time_offset);
+    end
+  end
+
+  // Move the sample time on to just before a sample, at a frame boundary
+  task automatic jump_to(input longint sample);
+    while (cycle % CYCLES_PER_SAMPLE != CYCLES_PER_SAMPLE - 1) @(posedge clk);
+    @(negedge clk);
+    if (sample > longint'(now) + 1) time_offset += sample - longint'(now) - 1;
+  endtask
+
+  // Log every opened snapshot window
+  typedef struct {
+    longint       at;
+    channel_t     channel;
+    seq_t         seq;
+    logic [1:0]   burst;
+    sample_time_t start;
+  } open_entry_t;
+
+  open_entry_t opens_log[$];
+
+  always @(posedge clk) begin
+    if (rst_n && open_valid && open_ready) begin
+      open_entry_t entry;
+      entry.at = cycle;
+      entry.channel = open.channel;
+      entry.seq = open.seq;
+      entry.burst = open.burst;
+      entry.start = open.start;
+      opens_log.push_back(entry);
+    end
+  end
+
+  // Count offers held for an open capture, and their release at its close
+  int holds;
+  int held_releases;
+  logic [NUM_ACQ_SLOTS-1:0] held_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      holds = 0;
+      held_releases = 0;
+    end else begin
+      for (int s = 0; s < NUM_ACQ_SLOTS; s++) begin
+        if (u_dut.u_capture.held_q[s] && !held_seen[s]) holds++;
+        if (!u_dut.u_capture.held_q[s] && held_seen[s]) held_releases++;
       end
     end
+    held_seen <= u_dut.u_capture.held_q;
   end
 
   // Bookkeeping
@@ -707,6 +758,8 @@ module ctr_sched_tb
     paddr = '0;
     pwdata = '0;
     pprot = '0;
+    offer_lead = OFFER_LEAD;
+    time_offset = 0;
     hold_jobs = 1'b0;
     hold_results = 1'b0;
     hold_verify = 1'b0;

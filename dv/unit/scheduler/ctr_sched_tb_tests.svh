@@ -587,6 +587,237 @@ task automatic test_saturation(input int weights[NUM_CLIENTS], input int windows
            100.0 * worst_error, windows, verify_jobs);
 endtask
 
+// Check that the first collection of a channel took consecutive windows
+task automatic check_consecutive(input int channel, input string name);
+  open_entry_t taken[$];
+  foreach (opens_log[k]) if (opens_log[k].channel == channel_t'(channel)) taken.push_back(opens_log[k]);
+  check(taken.size() >= BURSTS, $sformatf(
+        "%s: channel %0d opened %0d snapshots, %0d expected", name, channel, taken.size(), BURSTS));
+  for (int k = 0; k < BURSTS && k < taken.size(); k++) begin
+    $display("%s: channel %0d burst %0d from window %0d at %0d", name, channel, taken[k].burst,
+             taken[k].seq, taken[k].start);
+    check(int'(taken[k].burst) == k && taken[k].seq == taken[0].seq + seq_t'(k), $sformatf(
+          "%s: channel %0d snapshot %0d is burst %0d of window %0d, burst %0d of window %0d expected",
+          name, channel, k, taken[k].burst, taken[k].seq, k, taken[0].seq + seq_t'(k)));
+  end
+endtask
+
+function automatic acq_window_t next_offer(input int channel);
+  acq_window_t offer;
+  offer = '0;
+  offer.window.slot = slot_t'(channel);
+  offer.window.channel = channel_t'(channel);
+  offer.window.client = chan_owner[channel];
+  offer.window.generation = u_track.generation[channel];
+  offer.window.seq = seq_t'(u_track.seq[channel]);
+  offer.window.kind = WIN_EMPTY;
+  offer.window.buffer = buffer_t'(channel);
+  offer.window.start = sample_time_t'(u_track.start[channel]);
+  offer.window.length = window_len_t'(chan_cfg[channel].corr.offsets + 255);
+  offer.window.cfg = chan_cfg[channel].corr;
+  offer.centre_freq = chan_cfg[channel].centre_freq;
+  offer.centre_rate = chan_cfg[channel].centre_rate;
+  return offer;
+endfunction
+
+// Offer each window as the one before it closes, as the tracking bank does, so
+// that the next offer meets the open snapshot of the window before
+task automatic test_consecutive();
+  localparam int CHANNELS = 2;
+  logic [31:0] value;
+
+  $display("consecutive: %0d channels, %0d bursts, offers as each window closes", CHANNELS,
+           BURSTS);
+  @(negedge clk);
+  offer_lead = PERIOD;
+  for (int c = 0; c < CHANNELS; c++) begin
+    start_channel(c, 0, BURSTS, in_future(OFFER_LEAD + 2812 * c), 1'b0, 1);
+  end
+  for (int c = 0; c < CHANNELS; c++) begin
+    longint deadline;
+    deadline = cycle + longint'(BURSTS + 4) * PERIOD * CYCLES_PER_SAMPLE;
+    while (cycle < deadline && reports_for(0, c) == 0) @(posedge clk);
+    check_consecutive(c, "consecutive");
+  end
+  $display("consecutive: %0d offers held, %0d released", holds, held_releases);
+  check(holds >= CHANNELS * BURSTS, $sformatf("%0d offers held, at least %0d expected", holds,
+                                              CHANNELS * BURSTS));
+  read(page(0) + OFFER_SKIPS, 1'b0, value);
+  check(value == '0, $sformatf("OFFER_SKIPS reads %0d", value));
+  for (int c = 0; c < CHANNELS; c++) stop_channel(c, 0);
+  wait_buffers_free(0, 64'(4 * PERIOD * CYCLES_PER_SAMPLE));
+  check(held_releases == holds, "every held offer was decided");
+endtask
+
+// A period of 0.75 s, where a collection that took every other window restarted
+// for ever. The sample time jumps over the idle part of each period.
+task automatic test_long_period();
+  localparam int LONG_PERIOD = 21_093_750;
+  logic [31:0] value;
+  longint deadline;
+
+  $display("long_period: one channel, %0d bursts, period %0d samples", BURSTS, LONG_PERIOD);
+  @(negedge clk);
+  offer_lead = LONG_PERIOD;
+  start_channel(0, 0, BURSTS, in_future(2000), 1'b0, 1, LONG_PERIOD);
+  for (int k = 0; k < BURSTS; k++) begin
+    open_entry_t opened;
+    deadline = cycle + 2_000_000;
+    while (cycle < deadline && opens_log.size() <= k) @(posedge clk);
+    if (opens_log.size() <= k) begin
+      check(1'b0, $sformatf("long_period: no snapshot of burst %0d", k));
+      break;
+    end
+    opened = opens_log[k];
+    $display("long_period: burst %0d opened at %0d for window %0d, sample time jumps to %0d",
+             opened.burst, opened.at, opened.seq, longint'(opened.start) - 16);
+    jump_to(longint'(opened.start) - 16);
+  end
+  deadline = cycle + 4_000_000;
+  while (cycle < deadline && reports_for(0, 0) == 0) @(posedge clk);
+  check(reports_for(0, 0) == 1, "the collection finished and was reported");
+  check_consecutive(0, "long_period");
+  read(page(0) + OFFER_SKIPS, 1'b0, value);
+  check(value == '0, $sformatf("OFFER_SKIPS reads %0d", value));
+  stop_channel(0, 0);
+  wait_buffers_free(0, 64'd1_000_000);
+endtask
+
+// An offer and a snapshot close in one cycle, a full queue meeting a generation
+// change, and a waiting channel that waits again after a generation change
+task automatic test_queue_corners();
+  logic [31:0] value;
+  logic [31:0] skips_before;
+  int slot;
+  int opens_before;
+  int holds_before;
+  longint deadline;
+  acq_window_t offer;
+
+  $display("queue_corners: an offer of channel 0 in the cycle of its snapshot close");
+  start_channel(0, 0, BURSTS, in_future(OFFER_LEAD), 1'b0, 1);
+  deadline = cycle + 64'(2 * PERIOD * CYCLES_PER_SAMPLE);
+  while (cycle < deadline && opens_log.size() == 0) @(posedge clk);
+  slot = -1;
+  for (int s = 0; s < NUM_ACQ_SLOTS; s++) if (u_track.armed[s]) slot = s;
+  check(slot >= 0, "channel 0 has an armed snapshot");
+  if (slot >= 0) begin
+    // The model closes the snapshot at the first edge that sees close_at
+    read(page(0) + OFFER_SKIPS, 1'b0, skips_before);
+    while (longint'(now) != u_track.close_at[slot] || cycle % CYCLES_PER_SAMPLE != 0) begin
+      @(posedge clk);
+    end
+    @(negedge clk);
+    offer = next_offer(0);
+    u_track.offered[0] = 1'b1;
+    u_track.offers.push_back(offer);
+    opens_before = opens_log.size();
+    holds_before = holds;
+    @(negedge clk);
+    check(acq_window_valid && snap_close_valid && acq_window.window.channel == 5'd0,
+          "offer and snapshot close arrive in one cycle");
+    wait_cycles(200);
+    check(holds == holds_before, "the offer was not held");
+    if (BURSTS > 1) begin
+      check(opens_log.size() == opens_before + 1 && opens_log[$].burst == 2'd1 &&
+                opens_log[$].seq == offer.window.seq,
+            "the offer captured burst 1 after the close");
+    end else begin
+      check(opens_log.size() == opens_before, "the offer was ignored behind the queued job");
+    end
+    read(page(0) + OFFER_SKIPS, 1'b0, value);
+    check(value == skips_before, "the offer was not skipped");
+  end
+  stop_channel(0, 0);
+  wait_buffers_free(0, 64'(4 * PERIOD * CYCLES_PER_SAMPLE));
+
+  $display("queue_corners: a full queue meets a generation change of channel 5");
+  start_channel(5, 1, BURSTS, in_future(20 * PERIOD), 1'b0, 1);
+  start_channel(6, 1, BURSTS, in_future(20 * PERIOD), 1'b0, 1);
+  wait_cycles(100);
+  read(page(1) + OFFER_SKIPS, 1'b0, skips_before);
+  @(negedge clk);
+  for (int k = 0; k < 60; k++) begin
+    acq_window_t stale;
+    stale = '0;
+    stale.window.channel = channel_t'(NUM_CHANNELS - 1);
+    stale.window.client = client_t'(3);
+    stale.window.generation = chan_generation[NUM_CHANNELS-1] - 1'b1;
+    stale.window.cfg = chan_cfg[0].corr;
+    u_track.offers.push_back(stale);
+    if (k == 8) u_track.offers.push_back(next_offer(6));
+  end
+  u_track.offers.push_back(next_offer(5));
+  deadline = cycle + 200;
+  begin
+    bit seen6;
+    bit seen5;
+    seen6 = 1'b0;
+    seen5 = 1'b0;
+    while (cycle < deadline && !seen5) begin
+      @(negedge clk);
+      if (acq_window_valid && acq_window.window.channel == 5'd6 && !seen6) begin
+        seen6 = 1'b1;
+        check(!u_dut.u_capture.overflow, "channel 6's offer entered the queue");
+        u_track.generation[6]++;
+      end
+      if (acq_window_valid && acq_window.window.channel == 5'd5) begin
+        seen5 = 1'b1;
+        check(u_dut.u_capture.overflow, "channel 5's offer met a full queue");
+        u_track.generation[5]++;
+      end
+    end
+    check(seen5 && seen6, "both offers reached the scheduler");
+  end
+  wait_cycles(300);
+  check(!u_dut.u_capture.wait_q[5] && !u_dut.u_capture.waiting[5],
+        "channel 5 does not wait after its generation changed");
+  check(!u_dut.u_capture.wait_q[6] && u_dut.jobs[6].state == JOB_IDLE,
+        "channel 6's queued offer of an old generation was ignored");
+  read(page(1) + OFFER_SKIPS, 1'b0, value);
+  check(value == skips_before + 1, $sformatf(
+        "client 1 counted %0d skips, the overflowed offer only expected", value - skips_before));
+  stop_channel(5, 1);
+  stop_channel(6, 1);
+
+  $display("queue_corners: channel 9 waits again behind channel 10 after a generation change");
+  write_ok(SLOT_QUOTA + 16'(4 * 2), 32'd1, 1'b1);
+  for (int c = 8; c <= 10; c++) begin
+    start_channel(c, 2, BURSTS, in_future(OFFER_LEAD + 2812 * (c - 8)), 1'b0, 1);
+  end
+  deadline = cycle + 64'(3 * PERIOD * CYCLES_PER_SAMPLE);
+  while (cycle < deadline && !(u_dut.u_capture.waiting[9] && u_dut.u_capture.waiting[10])) begin
+    @(posedge clk);
+  end
+  check(u_dut.u_capture.waiting[9] && u_dut.u_capture.waiting[10], "channels 9 and 10 wait");
+  check(u_dut.jobs[8].state == JOB_COLLECTING, "channel 8 collects");
+  @(negedge clk);
+  u_track.generation[9]++;
+  wait_cycles(4);
+  check(!u_dut.u_capture.wait_q[9], "channel 9's wait ended with its generation");
+  opens_before = opens_log.size();
+  deadline = cycle + 64'((BURSTS + 3) * PERIOD * CYCLES_PER_SAMPLE);
+  while (cycle < deadline && !(u_dut.u_capture.waiting[9])) @(posedge clk);
+  check(u_dut.u_capture.waiting[9] && u_dut.u_capture.older_q[10][9],
+        "channel 9 waits again, behind channel 10");
+  begin
+    int next_channel;
+    next_channel = -1;
+    while (cycle < deadline && next_channel < 0) begin
+      @(posedge clk);
+      for (int k = opens_before; k < opens_log.size(); k++) begin
+        if (opens_log[k].burst == 2'd0 && opens_log[k].channel != 5'd8 && next_channel < 0) begin
+          next_channel = int'(opens_log[k].channel);
+        end
+      end
+    end
+    check(next_channel == 10, $sformatf("channel %0d collected next, channel 10 expected",
+                                        next_channel));
+  end
+  for (int c = 8; c <= 10; c++) stop_channel(c, 2);
+  wait_buffers_free(2, 64'(4 * PERIOD * CYCLES_PER_SAMPLE));
+endtask
+
 task automatic run_test(input string name);
   int weights[NUM_CLIENTS];
   int windows;
@@ -611,6 +842,9 @@ task automatic run_test(input string name);
     "handoff": test_handoff();
     "edge_rows": test_edge_rows();
     "offer_skips": test_offer_skips();
+    "consecutive": test_consecutive();
+    "long_period": test_long_period();
+    "queue_corners": test_queue_corners();
     "reserve": test_saturation(weights, 1, 64'd4_500_000, 0.15, 1'b1);
     "fairness": test_saturation(weights, windows, window_cycles, 0.05, 1'b1);
     default: begin
