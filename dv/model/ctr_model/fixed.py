@@ -217,6 +217,7 @@ class ChipModel:
         self.plans = []
         self.epoch_skips = []
         self.waiting = [[] for _ in range(NUM_CLIENTS)]
+        self.held = {}
         self.snapshots = {}
         self.last_close = [None] * NUM_CHANNELS
 
@@ -530,9 +531,7 @@ class ChipModel:
     # Acquisition
 
     def _offer(self, time, channel, plan):
-        cfg = self.active[channel]
         client = plan.client
-        job = self.jobs.get(channel)
         self.offer_times[client].append(time)
         recent = [when for times in self.offer_times for when in times if 0 <= time - when <= UPDATE_EPOCH]
         if len(recent) > OFFER_QUEUE_DEPTH:
@@ -551,6 +550,15 @@ class ChipModel:
                 meets.append(other.channel)
         if channel in meets:
             raise CaseHazard(f"offer of channel {channel} at {time} meets the acquisition report of its own job")
+        self._decide(time, channel, plan, meets)
+
+    def _decide(self, time, channel, plan, meets=()):
+        """Take an offer from the queue, or a held offer at the close that releases it."""
+        cfg = self.active[channel]
+        client = plan.client
+        job = self.jobs.get(channel)
+        if plan.generation != self.bank.channels[channel].generation:
+            return
 
         # Drop a collection left from an older generation
         if job is not None and job.state == "collecting" and job.generation != plan.generation:
@@ -562,9 +570,13 @@ class ChipModel:
             job = None
         if job is not None and job.state != "collecting":
             return
+
+        # Hold the next offer of a collection until its open capture closes
         if job is not None:
             if job.capture_open:
-                self.skips[client] += 1
+                if job.slot in self.held:
+                    self.skips[self.held[job.slot][1].client] += 1
+                self.held[job.slot] = (channel, plan)
                 return
             self._capture(time, job, plan)
             return
@@ -649,18 +661,23 @@ class ChipModel:
         window, job = self.snapshots.pop(slot)
         close = window.close
         job.capture_open = False
-        if self.jobs.get(job.channel) is not job:
-            return
-        if close.aborted or close.unsettled:
-            return
-        job.closes[job.burst] = close
-        job.last_start = job.pending_start
-        job.burst += 1
-        if job.burst == job.bursts:
-            del self.slot_client[job.slot]
-            job.last_close = close
-            job.state = "queued"
-            self._queue_job(job)
+        if self.jobs.get(job.channel) is job and not (close.aborted or close.unsettled):
+            job.closes[job.burst] = close
+            job.last_start = job.pending_start
+            job.burst += 1
+            if job.burst == job.bursts:
+                del self.slot_client[job.slot]
+                job.last_close = close
+                job.state = "queued"
+                self._queue_job(job)
+
+        # Decide the offer held for this capture, after the close has updated the job. A read of
+        # OFFER_SKIPS must keep clear of the decision, as of an offer.
+        held = self.held.pop(slot, None)
+        if held is not None:
+            channel, plan = held
+            self.offer_times[plan.client].append(window.close_time)
+            self._decide(window.close_time, channel, plan)
 
     # Engine queue
 

@@ -143,3 +143,73 @@ def test_offer_meeting_an_open_older_collection_waits():
     chip._offer(20_000, 6, plan)
     assert chip.skips[0] == 1 and chip.waiting[0] == [(6, 3)]
     assert chip.jobs[6].generation == 2
+
+
+def _held_plan(seq, start, generation):
+    from ctr_model.tracking import WindowPlan
+    return WindowPlan(seq=seq, start=start, epoch=start - 5_000, length=271, kind=1, nco_freq=0, nco_rate=0,
+                      decim=64, centre_freq=0, centre_rate=0, offered=True, cfg=regs.ChannelConfig(), client=0,
+                      generation=generation)
+
+
+def _open_collection(chip, bursts):
+    from ctr_model.fixed import AcqJob
+    chip.bank.channels[6].generation = 2
+    job = AcqJob(channel=6, client=0, generation=2, bursts=bursts, buffers=list(range(24, 24 + bursts)), slot=24)
+    chip.jobs[6] = job
+    chip.slot_client[24] = 0
+    chip._capture(1_000, job, _held_plan(0, 20_000, 2))
+    return job
+
+
+def _close_snapshot(chip, slot, aborted=False):
+    window, _ = chip.snapshots[slot]
+    window.close.aborted = aborted
+    window.close_time = window.close.close_time = window.close.start + 25_000
+    chip._snapshot_closed(slot)
+
+
+def test_offer_during_an_open_capture_is_held_and_continues_the_collection():
+    print("registers: the next offer of a collection is held while its capture is open and captured at the close")
+    chip = model()
+    job = _open_collection(chip, 4)
+    chip._offer(30_000, 6, _held_plan(1, 52_768, 2))
+    assert chip.skips[0] == 0 and chip.held[24][1].seq == 1 and len(chip.captures) == 1
+
+    # The close keeps burst 0 and the held offer captures burst 1 from the next window
+    _close_snapshot(chip, 24)
+    assert job.burst == 1 and 24 not in chip.held
+    assert [item[2:4] for item in chip.captures] == [(0, 0), (1, 1)]
+    assert chip.skips[0] == 0
+
+    # An aborted close leaves the held offer to capture the same burst again
+    chip._offer(60_000, 6, _held_plan(2, 85_536, 2))
+    _close_snapshot(chip, 24, aborted=True)
+    assert job.burst == 1 and chip.captures[-1][2:4] == (2, 1)
+
+
+def test_held_offer_after_the_last_burst_or_a_generation_change_is_ignored():
+    print("registers: a held offer is ignored once its collection is queued or its generation is old")
+    chip = model()
+    job = _open_collection(chip, 1)
+    chip._offer(30_000, 6, _held_plan(1, 52_768, 2))
+    _close_snapshot(chip, 24)
+    assert job.state == "queued" and len(chip.captures) == 1 and chip.skips[0] == 0
+
+    chip = model()
+    job = _open_collection(chip, 4)
+    chip._offer(30_000, 6, _held_plan(1, 52_768, 2))
+    chip.bank.channels[6].generation = 3
+    _close_snapshot(chip, 24)
+    assert len(chip.captures) == 1 and chip.skips[0] == 0
+
+
+def test_second_offer_while_one_is_held_skips_the_older():
+    print("registers: a second offer of a collection replaces the held one, which is skipped and counted")
+    chip = model()
+    _open_collection(chip, 4)
+    chip._offer(30_000, 6, _held_plan(1, 52_768, 2))
+    chip._offer(40_000, 6, _held_plan(2, 85_536, 2))
+    assert chip.skips[0] == 1 and chip.held[24][1].seq == 2
+    _close_snapshot(chip, 24)
+    assert chip.captures[-1][2:4] == (2, 1)
