@@ -482,6 +482,12 @@ records differ between builds.
        record of the window after it, which is back in tracking.
    * - ``cold_acquisition``
      - Cold acquisition of a single burst ending in tracking
+   * - ``four_burst_acquisition``
+     - Cold acquisition combining four bursts over 17 hypotheses. Each
+       next window is offered while the snapshot before it is still open,
+       so its offer is held and captured at that snapshot's close, and the
+       job combines windows 0 to 3. The reduced build refuses the four-burst
+       ``ACQ`` write and acquires from one burst.
    * - ``combine_edge_rows``
      - Combined peaks on rows 0 and 63 verified over the guard rows, both
        channels handed off and tracking (default build only, because the
