@@ -22,11 +22,11 @@ CLOSE_LEEWAY = 300
 
 # Tracking bank latencies in cycles: the datapath, each further pass, and the worst time from a
 # window's close_time to its next window after a result. An enable is taken up to ENABLE_GAP_SAMPLES
-# before the sample that follows its write.
+# before the sample that follows its write, which covers the gaps of four enables at one index.
 ENABLE_LATENCY = 74
 PASS_CYCLES = 73
 RESULT_LATENCY_MAX = 51_287
-ENABLE_GAP_SAMPLES = 16
+ENABLE_GAP_SAMPLES = 32
 QUEUE_STEPS = 64
 LOAD_CYCLES = 200
 READ_STALLS = 300
