@@ -361,14 +361,20 @@ the same input sample.
        write, one event per wait and none with an empty ring.
      - Status event and clear in one cycle, every interrupt cause
 
-Every top-level test compiles ``dv/tb/ctr_probe.f``, which binds three
+Every top-level test compiles ``dv/tb/ctr_probe.f``, which binds four
 probes to ports that the unit chapters specify. ``ctr_acq_probe`` logs the
 jobs and results on the acquisition engine's job and result ports with the
 sample count at the handshake. ``ctr_track_probe`` logs every NCO update of
 the tracking bank (``update_valid_o``, ``update_o``) with the bank's present
 time (``now_i``), and the cycles of the hand-off handshake and its
 acknowledgement. ``ctr_sched_probe`` logs the sample count of every snapshot
-capture that the scheduler sends (``update_valid_o``). The probes name no
+capture that the scheduler sends (``update_valid_o``). ``ctr_chan_probe``
+watches the channelizer's frames (``frame_valid_i``, ``frame_time_i``) and
+its tracking update port (``trk_update_valid_i``, ``trk_update_i``), and its
+assertion ``TrackUpdateBeforeEpoch`` fails every test in which a tracking
+NCO update arrives in or after the cycle of the frame of its epoch sample.
+At the end of the run it prints the number of updates, the late ones and the
+least lead of an update over the latest frame, in samples. The probes name no
 other signal of the design.
 
 Load run
