@@ -303,6 +303,23 @@ the same input sample.
        set with a search queued. An armed set releases at once, and a held
        set returns its buffers to its own client.
      - Retained-set fences
+   * - ``sched_consecutive_bursts``
+     - Channel 7 of client 2 starts cold at ``PERIOD_MIN`` (32,768
+       samples) with four-burst jobs of 17 hypotheses (one burst in the
+       reduced build) and no verification. The first result must be read
+       within the four windows of its bursts plus the job time,
+       (64 + 2\ *G*) × 256 + 1,280 engine cycles as 16ths of a sample plus
+       *R* + 32 *B* + 32 samples (17,408 cycles in the reduced build), and
+       within that job time of the job's last snapshot close. The engine
+       job's bursts must be the snapshots of windows 0 to *B* - 1, each
+       first sample within *R* samples of the start that its snapshot asked
+       for and equal to it plus the job's grid offset. No offer of any client
+       is skipped (``OFFER_SKIPS`` 0), because the offer that arrives while a
+       snapshot is open is held and decided at its close. In six windows the
+       captures are windows 0 to 3, 5 and 6 (0, 2, 4 and 6 in the reduced
+       build), and every window yields one acquiring record on the period
+       grid.
+     - Consecutive windows of a multi-burst collection
    * - ``sample_count_wrap``
      - The sample counter is preset so that the 48-bit sample time wraps inside
        the third window of three channels: one that loses lock after two

@@ -682,6 +682,142 @@ task automatic test_regs_limits();
   u_apb.write(owner_addr(9), 32'd0, PROT_PRIV);
 endtask
 
+// Engine cycles of one job at R = 64, with the pipeline fill
+function automatic longint unsigned engine_job_cycles();
+  int unsigned guard;
+  if (!COMBINE_EN) return longint'(64 * 256 + 1024);
+  guard = int'(guard_rows(decim_t'(TEST_DECIM)));
+  return longint'((64 + 2 * guard) * 256 + 1280);
+endfunction
+
+// A collection takes consecutive windows of its channel at PERIOD_MIN
+task automatic test_sched_consecutive_bursts();
+  localparam int unsigned CLIENT = 2;
+  localparam int unsigned CHANNEL = 7;
+  localparam int unsigned WINDOWS = 6;
+  // Poll interval and register reads between a report and its sight
+  localparam longint unsigned POLL_SAMPLES = 256;
+  int unsigned bursts;
+  int unsigned guard;
+  int unsigned expected_captures;
+  int unsigned skips[NUM_CLIENTS];
+  int unsigned offers;
+  int job_index;
+  int result_index;
+  longint unsigned start;
+  longint unsigned job_samples;
+  longint unsigned limit;
+  longint unsigned asked;
+  longint unsigned offset;
+  longint unsigned due;
+  longint unsigned first_result;
+  apb_data_t head;
+  apb_data_t drops;
+  apb_data_t status;
+  acq_job_t job;
+
+  check(probe_bound && track_probe_bound && sched_probe_bound,
+        "the engine, tracking bank and scheduler probes are not all bound");
+  bursts = COMBINE_EN ? MAX_BURSTS : 1;
+  guard = int'(guard_rows(decim_t'(TEST_DECIM)));
+
+  // The offer of window B is ignored while the first job is queued, and
+  // window B + 1 starts the next collection. Window B + 2 is offered while
+  // that snapshot is open and captured at its close when B is 4, and starts
+  // a new collection when B is 1. So the captures are windows 0 to 3, 5 and
+  // 6 with the combine, and 0, 2, 4 and 6 without it.
+  expected_captures = COMBINE_EN ? 6 : 4;
+  job_samples = engine_job_cycles() / CYCLES_PER_SAMPLE + TEST_DECIM + 32 * bursts + 32;
+  note($sformatf("channel %0d of client %0d, %0d-burst jobs, period %0d samples", CHANNEL, CLIENT,
+                 bursts, period));
+  configure_ring(CLIENT, 8);
+  start = u_source.accepted + START_LEAD;
+  setup_channel(CHANNEL, CLIENT, start, cold_setup(bursts));
+  start_stream();
+
+  // Poll the result until the stream stops
+  first_result = 0;
+  while (u_source.accepted < start + longint'(WINDOWS) * period - STOP_MARGIN) begin
+    poll_acq(CLIENT);
+    if (first_result == 0 && results_of(CLIENT, CHANNEL) != 0) first_result = acq_seen[$].sample;
+    repeat (ACQ_POLL_CYCLES) @(posedge clk_i);
+  end
+  u_source.stop();
+  repeat (DRAIN_CYCLES) @(posedge clk_i);
+  poll_acq(CLIENT);
+  if (first_result == 0 && results_of(CLIENT, CHANNEL) != 0) first_result = acq_seen[$].sample;
+
+  note("the first job completes within its windows and the job time");
+  limit = start + longint'(bursts) * period + job_samples + POLL_SAMPLES;
+  check(results_of(CLIENT, CHANNEL) != 0 && first_result <= limit, $sformatf(
+        "first result of channel %0d at sample %0d, by %0d expected (%0d windows and %0d samples of job time)",
+        CHANNEL, first_result, limit, bursts, job_samples));
+  foreach (acq_seen[k]) begin
+    check(acq_seen[k].client == CLIENT && acq_seen[k].channel == CHANNEL && !acq_seen[k].found &&
+              !acq_seen[k].search, $sformatf(
+          "result %0d: client %0d channel %0d found %0d search %0d", k, acq_seen[k].client,
+          acq_seen[k].channel, acq_seen[k].found, acq_seen[k].search));
+  end
+
+  note("the first job's bursts are windows 0 to B - 1");
+  job_index = -1;
+  foreach (engine_jobs[k]) begin
+    if (job_index < 0 && int'(engine_jobs[k].job.channel) == CHANNEL) job_index = k;
+  end
+  check(job_index >= 0, $sformatf("no engine job of channel %0d", CHANNEL));
+  if (job_index >= 0) begin
+    job = engine_jobs[job_index].job;
+    check(int'(job.bursts) == bursts, $sformatf("job of %0d bursts, %0d expected", job.bursts,
+                                                bursts));
+    for (int k = 0; k < bursts; k++) begin
+      asked = longint'(sample_time_t'(start + longint'(k) * period -
+                                      longint'(TEST_OFFSETS / 2 + guard) * TEST_DECIM));
+      offset = longint'(sample_time_t'(longint'(job.first_time[k]) - asked));
+      note($sformatf("burst %0d: first sample %0d, snapshot of window %0d asked from %0d", k,
+                     job.first_time[k], k, asked));
+      check(offset < TEST_DECIM && longint'(job.grid_offset[k]) == offset, $sformatf(
+            "burst %0d first sample %0d grid offset %0d, window %0d snapshot at %0d expected",
+            k, job.first_time[k], job.grid_offset[k], k, asked));
+    end
+
+    // The report follows the engine result of an idle engine, with no verification
+    result_index = -1;
+    foreach (engine_results[k]) begin
+      if (result_index < 0 && int'(engine_results[k].result.job.channel) == CHANNEL)
+        result_index = k;
+    end
+    due = longint'(job.last_close) + job_samples;
+    note($sformatf("last close %0d, report due by %0d, seen at %0d", job.last_close, due,
+                   first_result));
+    check(result_index >= 0 && first_result != 0 && first_result <= due + POLL_SAMPLES, $sformatf(
+          "result of the first job seen at %0d, due by %0d after its last close %0d",
+          first_result, due, job.last_close));
+  end
+
+  // Offers are counted by the acquiring windows' NCO updates
+  note("no offer of the channel is skipped");
+  offers = 0;
+  foreach (nco_updates[k]) if (int'(nco_updates[k].update.slot) == CHANNEL) offers++;
+  read_offer_skips(skips);
+  note($sformatf("%0d offers, %0d captures, OFFER_SKIPS %0d %0d %0d %0d", offers,
+                 snapshot_updates.size(), skips[0], skips[1], skips[2], skips[3]));
+  for (int c = 0; c < NUM_CLIENTS; c++) begin
+    check(skips[c] == 0, $sformatf("client %0d OFFER_SKIPS %0d, 0 expected", c, skips[c]));
+  end
+  check(snapshot_updates.size() == expected_captures, $sformatf(
+        "%0d snapshot captures in %0d windows, %0d expected", snapshot_updates.size(), WINDOWS,
+        expected_captures));
+
+  note("one acquiring record per window");
+  ring_counts(CLIENT, head, drops);
+  check(head == WINDOWS && drops == 0, $sformatf("HEAD %0d DROP_COUNT %0d, %0d and 0 expected",
+                                                 head, drops, WINDOWS));
+  check_channel_records(CLIENT, CHANNEL, start, WINDOWS, 0);
+  read_value(chan_addr(CLIENT, CHANNEL, CHAN_STATUS), status);
+  check(status[1:0] == LOCK_ACQUIRING, $sformatf("channel %0d lock state %0d, acquiring expected",
+                                                 CHANNEL, status[1:0]));
+endtask
+
 // Tests of the other included files
 task automatic run_more_tests(input string name);
   case (name)
@@ -689,6 +825,7 @@ task automatic run_more_tests(input string name);
     "sched_moved_job": test_sched_moved_job();
     "sched_capture_first": test_sched_capture_first();
     "sched_set_fences": test_sched_set_fences();
+    "sched_consecutive_bursts": test_sched_consecutive_bursts();
     "regs_limits": test_regs_limits();
     "irq_timeout": test_irq_timeout();
     "irq_drop": test_irq_drop();
