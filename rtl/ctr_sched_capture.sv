@@ -182,6 +182,9 @@ module ctr_sched_capture
   logic offer_current;
   logic close_kept;
   logic close_last;
+  logic queue_push_q;
+  channel_t queue_channel_q;
+  client_t queue_client_q;
   logic offer_own_capture;
   logic offer_hold;
   logic [16:0] guard_product;
@@ -290,6 +293,21 @@ module ctr_sched_capture
       .p_o  (rate_product)
   );
 
+  // Subtract the halves side by side and pick the upper half by the lower
+  // borrow, so the borrow does not ripple through the whole gap
+  localparam int unsigned GAP_HALF_W = GAP_LOW_W / 2;
+
+  function automatic logic [GAP_LOW_W:0] split_subtract(input logic [GAP_LOW_W-1:0] a,
+                                                        input logic [GAP_LOW_W-1:0] b);
+    logic [GAP_HALF_W:0] low;
+    logic [GAP_LOW_W-GAP_HALF_W:0] high;
+    logic [GAP_LOW_W-GAP_HALF_W:0] high_borrow;
+    low = {1'b0, a[GAP_HALF_W-1:0]} - {1'b0, b[GAP_HALF_W-1:0]};
+    high = {1'b0, a[GAP_LOW_W-1:GAP_HALF_W]} - {1'b0, b[GAP_LOW_W-1:GAP_HALF_W]};
+    high_borrow = {1'b0, a[GAP_LOW_W-1:GAP_HALF_W]} - {1'b0, b[GAP_LOW_W-1:GAP_HALF_W]} - 1'b1;
+    return {low[GAP_HALF_W] ? high_borrow : high, low[GAP_HALF_W-1:0]};
+  endfunction
+
   // Derive the snapshot start, epoch and snapshot gap of the offer
   // These registers load in every cycle, without a step decode, so that synthesis
   // cannot share their adders between steps. The offer, the guard rows and the
@@ -338,8 +356,9 @@ module ctr_sched_capture
 
       // Compare the gap to the job's last kept snapshot with one second
       last_start_q <= offer_job.last_start;
-      {gap_borrow_q, gap_low_q} <= {1'b0, offer_q.window.start[GAP_LOW_W-1:0]} -
-          {1'b0, last_start_q[GAP_LOW_W-1:0]};
+      {gap_borrow_q, gap_low_q} <= split_subtract(
+          offer_q.window.start[GAP_LOW_W-1:0], last_start_q[GAP_LOW_W-1:0]
+      );
       gap_high_q <= offer_q.window.start[TIME_W-1:GAP_LOW_W] - last_start_q[TIME_W-1:GAP_LOW_W];
       gap_far_q <= gap_high_q != (TIME_W - GAP_LOW_W)'(gap_borrow_q) ||
           gap_low_q > GAP_LOW_W'(SNAPSHOT_GAP_MAX);
@@ -612,10 +631,12 @@ module ctr_sched_capture
 
   // Let a skipped current offer of a channel without a live collection wait
   // Every channel is tested and the one-hot channel picks the result, so the
-  // table writes below need no channel decode after the test.
+  // table writes below need no channel decode after the test. The generations
+  // are those of the arrival cycle, and a change in the cycle after it ends the
+  // new wait before it can be read.
   always_comb begin
     for (int unsigned n = 0; n < NUM_CHANNELS; n++) begin
-      overflow_eligible[n] = chan_generation_i[n] == overflow_generation_q &&
+      overflow_eligible[n] = generation_q[n] == overflow_generation_q &&
           (jobs_q[n].state == JOB_IDLE ||
            (jobs_q[n].state == JOB_COLLECTING && jobs_q[n].generation != overflow_generation_q));
     end
@@ -637,15 +658,15 @@ module ctr_sched_capture
       wait_update_client_q <= '0;
       wait_update_generation_q <= '0;
     end else begin
-      wait_update_q <= wait_start;
-      if (wait_start) begin
-        wait_channel_q <= offer_channel;
-        for (int unsigned n = 0; n < NUM_CHANNELS; n++) begin
-          wait_onehot_q[n] <= offer_channel == channel_t'(n);
-        end
-        wait_update_client_q <= offer_client;
-        wait_update_generation_q <= offer_q.window.generation;
+      // Load the offer's fields in every cycle, because they are read only
+      // after a wait started, and the offer stays in place until its decision
+      wait_update_q  <= wait_start;
+      wait_channel_q <= offer_channel;
+      for (int unsigned n = 0; n < NUM_CHANNELS; n++) begin
+        wait_onehot_q[n] <= offer_channel == channel_t'(n);
       end
+      wait_update_client_q <= offer_client;
+      wait_update_generation_q <= offer_q.window.generation;
     end
   end
 
@@ -766,9 +787,22 @@ module ctr_sched_capture
     last_data_o.centre_rate = slot_rate_q[close_slot];
   end
 
-  assign queue_push_o = last_write_o;
-  assign queue_channel_o = close_channel;
-  assign queue_client_o = close_job.client;
+  // Queue the job a cycle after its last close, off the close decode
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_push_q <= 1'b0;
+      queue_channel_q <= '0;
+      queue_client_q <= '0;
+    end else begin
+      queue_push_q <= last_write_o;
+      queue_channel_q <= close_channel;
+      queue_client_q <= close_job.client;
+    end
+  end
+
+  assign queue_push_o = queue_push_q;
+  assign queue_channel_o = queue_channel_q;
+  assign queue_client_o = queue_client_q;
 
   // Free a cancelled collection
   assign free_valid_o = step_q == STEP_FREE;
@@ -878,7 +912,7 @@ module ctr_sched_capture
   // verilator lint_off SYNCASYNCNET
   `CTR_ASSERT(ReserveForIdleChannel, !reserve_valid_o || channel_job.state == JOB_IDLE)
   `CTR_ASSERT(ReserveOnFreeSlot, !reserve_valid_o || !slot_busy_q[slot_q])
-  `CTR_ASSERT(QueueFromCollecting, !queue_push_o || close_job.state == JOB_COLLECTING)
+  `CTR_ASSERT(QueueFromCollecting, !last_write_o || close_job.state == JOB_COLLECTING)
   `CTR_ASSERT(CaptureOnHeldSlot, !update_valid_o || slot_busy_q[offer_job.slot])
   `CTR_ASSERT(
       SlotQuotaKept,

@@ -79,7 +79,24 @@ module ctr_sched_dispatch
   acq_job_t job_q;
 
   // Deficits, the pending charge and its correction
+  // Add the halves side by side and pick the upper half by the lower carry,
+  // so the carry does not ripple through the whole deficit
+  localparam int unsigned HALF_W = DEFICIT_W / 2;
+
+  function automatic deficit_t split_add(input deficit_t a, input deficit_t b);
+    logic [HALF_W:0] low;
+    logic [DEFICIT_W-HALF_W-1:0] high;
+    logic [DEFICIT_W-HALF_W-1:0] high_carry;
+    low = {1'b0, a[HALF_W-1:0]} + {1'b0, b[HALF_W-1:0]};
+    high = a[DEFICIT_W-1:HALF_W] + b[DEFICIT_W-1:HALF_W];
+    high_carry = a[DEFICIT_W-1:HALF_W] + b[DEFICIT_W-1:HALF_W] + 1'b1;
+    return {low[HALF_W] ? high_carry : high, low[HALF_W-1:0]};
+  endfunction
+
   deficit_t [NUM_CLIENTS-1:0] deficit_q;
+  deficit_t [NUM_CLIENTS-1:0] deficit_step;
+  deficit_t [NUM_CLIENTS-1:0] deficit_sum;
+  logic [NUM_CLIENTS-1:0] deficit_clear;
   logic correction_valid_q;
   client_t correction_client_q;
   deficit_t correction_q;
@@ -233,8 +250,27 @@ module ctr_sched_dispatch
   assign charge_apply = charge_valid_q &&
       !(correction_valid_q && correction_client_q == charge_client_q);
 
+  // Pick each client's deficit change, at most one a cycle
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
+      deficit_step[c]  = '0;
+      deficit_clear[c] = 1'b0;
+      if (correction_valid_q && correction_client_q == client_t'(c)) begin
+        deficit_step[c] = correction_q;
+      end else if (charge_apply && charge_client_q == client_t'(c)) begin
+        deficit_step[c] = charge_q;
+      end else if (replenish && backlogged_q[c]) begin
+        deficit_step[c] = deficit_t'({client_weight_i[c], QUANTUM_LOG2'(0)});
+      end else if (step_q == STEP_IDLE && !backlogged[c] && deficit_q[c] > 0) begin
+        deficit_clear[c] = 1'b1;
+      end
+      deficit_sum[c] = split_add(deficit_q[c], deficit_step[c]);
+    end
+  end
+
   // Charge each job its estimate a cycle after hand-over and correct it by
-  // the reported cycles when the result returns
+  // the reported cycles when the result returns. The charge is kept negated,
+  // so every change is an add.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       deficit_q <= '0;
@@ -256,20 +292,16 @@ module ctr_sched_dispatch
       if (handed) begin
         charge_valid_q  <= 1'b1;
         charge_client_q <= client_q;
-        charge_q        <= deficit_t'(job_estimate(job_q.guard_rows));
+        charge_q        <= -deficit_t'(job_estimate(job_q.guard_rows));
       end else if (charge_apply) begin
         charge_valid_q <= 1'b0;
       end
 
       for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
-        if (correction_valid_q && correction_client_q == client_t'(c)) begin
-          deficit_q[c] <= deficit_q[c] + correction_q;
-        end else if (charge_apply && charge_client_q == client_t'(c)) begin
-          deficit_q[c] <= deficit_q[c] - charge_q;
-        end else if (replenish && backlogged_q[c]) begin
-          deficit_q[c] <= deficit_q[c] + deficit_t'({client_weight_i[c], QUANTUM_LOG2'(0)});
-        end else if (step_q == STEP_IDLE && !backlogged[c] && deficit_q[c] > 0) begin
+        if (deficit_clear[c]) begin
           deficit_q[c] <= '0;
+        end else begin
+          deficit_q[c] <= deficit_sum[c];
         end
       end
     end

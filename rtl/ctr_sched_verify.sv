@@ -103,6 +103,10 @@ module ctr_sched_verify
   sample_time_t due_q;
   logic due_carry_q;
   sample_time_t now_q;
+  logic [15:0] freq_low_q;
+  logic freq_carry_q;
+  logic [15:0] freq_high_q;
+  logic signed [31:0] centre_rate_q;
   logic reached;
   logic reached_q;
   logic [ROW_W-1:0] row_q;
@@ -228,6 +232,10 @@ module ctr_sched_verify
       due_q <= '0;
       due_carry_q <= 1'b0;
       now_q <= '0;
+      freq_low_q <= '0;
+      freq_carry_q <= 1'b0;
+      freq_high_q <= '0;
+      centre_rate_q <= '0;
       reached_q <= 1'b0;
       row_q <= '0;
       centre_q <= '0;
@@ -237,6 +245,15 @@ module ctr_sched_verify
       // so the stamp is the same as with the present time.
       now_q <= now_i;
       reached_q <= reached;
+
+      // Add the residual frequency in halves and take the rate centre off the
+      // queue's read port. Both load in every cycle and settle during the rate
+      // wait, because the verified result and the job stay in place from then on.
+      {freq_carry_q, freq_low_q} <= 17'(verified.close.nco.freq[15:0]) +
+          17'(verified.resid_freq[15:0]);
+      freq_high_q <= verified.close.nco.freq[31:16] + verified.resid_freq[31:16] +
+          16'(freq_carry_q);
+      centre_rate_q <= job.centre_rate;
 
       unique case (step_q)
         STEP_IDLE: begin
@@ -322,8 +339,8 @@ module ctr_sched_verify
           handoff_q.generation <= job.generation;
           handoff_q.handoff_time <= reached_q ? now_i : due_q;
           handoff_q.toa <= verified.toa;
-          handoff_q.freq <= verified.close.nco.freq + verified.resid_freq;
-          handoff_q.rate <= job.centre_rate + 32'(rate_offset);
+          handoff_q.freq <= {freq_high_q, freq_low_q};
+          handoff_q.rate <= centre_rate_q + 32'(rate_offset);
           handoff_q.cn0 <= verified.cn0;
           step_q <= current ? STEP_HANDOFF : STEP_REPORT;
         end
