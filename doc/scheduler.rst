@@ -630,8 +630,8 @@ scheduler, engine and correlator.
      - at most 16 *R*
      - *R* samples
    * - Close, queue and dispatch steps
-     - 14, and 2 more for each deficit replenishment the client needs
-       (at most 50 in all)
+     - 15, and 2 more for each deficit replenishment the client needs
+       (at most 51 in all)
      - 32 samples in all
    * - Engine load, 196 words per burst, and the job
      - ``cycles`` + 200 *B* + 4 without read stalls

@@ -702,20 +702,21 @@ task automatic test_queue_corners();
   for (int s = 0; s < NUM_ACQ_SLOTS; s++) if (u_track.armed[s]) slot = s;
   check(slot >= 0, "channel 0 has an armed snapshot");
   if (slot >= 0) begin
-    // The model closes the snapshot at the first edge that sees close_at
+    // The model closes the snapshot at the first edge that reads close_at, one
+    // edge after the sample time reaches it
     read(page(0) + OFFER_SKIPS, 1'b0, skips_before);
     while (longint'(now) != u_track.close_at[slot] || cycle % CYCLES_PER_SAMPLE != 0) begin
-      @(posedge clk);
+      @(negedge clk);
     end
-    @(negedge clk);
     offer = next_offer(0);
     u_track.offered[0] = 1'b1;
     u_track.offers.push_back(offer);
     opens_before = opens_log.size();
     holds_before = holds;
     @(negedge clk);
-    check(acq_window_valid && snap_close_valid && acq_window.window.channel == 5'd0,
-          "offer and snapshot close arrive in one cycle");
+    check(acq_window_valid && snap_close_valid && acq_window.window.channel == 5'd0, $sformatf(
+          "offer and snapshot close arrive in one cycle (offer %0d, close %0d, sample %0d, close at %0d)",
+          acq_window_valid, snap_close_valid, now, u_track.close_at[slot]));
     wait_cycles(200);
     check(holds == holds_before, "the offer was not held");
     if (BURSTS > 1) begin
@@ -783,7 +784,7 @@ task automatic test_queue_corners();
   $display("queue_corners: channel 9 waits again behind channel 10 after a generation change");
   write_ok(SLOT_QUOTA + 16'(4 * 2), 32'd1, 1'b1);
   for (int c = 8; c <= 10; c++) begin
-    start_channel(c, 2, BURSTS, in_future(OFFER_LEAD + 2812 * (c - 8)), 1'b0, 1);
+    start_channel(c, 2, BURSTS, in_future(2 * OFFER_LEAD + 2812 * (c - 8)), 1'b0, 1);
   end
   deadline = cycle + 64'(3 * PERIOD * CYCLES_PER_SAMPLE);
   while (cycle < deadline && !(u_dut.u_capture.waiting[9] && u_dut.u_capture.waiting[10])) begin
