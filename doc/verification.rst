@@ -293,7 +293,7 @@ the same input sample.
        channel takes two-burst jobs in the default build (one in the
        reduced build). Two bursts are enough to fill a set through the
        ramp combine, and four would double the wait for each capture
-       result, because captures take every other window.
+       result.
      - A capture job behind its own client's searches
    * - ``sched_set_fences``
      - ``SET_CMD`` is refused, and changes no set, buffer count or result,
@@ -327,9 +327,10 @@ the same input sample.
        burst in the reduced build) and one that keeps missing. Every window
        yields one record in order, with its time of arrival on the period grid
        modulo 2\ :sup:`48`. The cold channel reports its first result before
-       window 4 starts, so its collection did not restart at the wrap (its
-       bursts take every other window, because the next offer arrives while the
-       snapshot is still open). The counter and a PPS latch read after the wrap
+       window 4 starts. Its first job takes windows 0 and 1, because the offer
+       that meets an open snapshot is held to its close, so it ends before the
+       wrap, and a collection across the wrap is not tested here. The counter
+       and a PPS latch read after the wrap
        equal the preset plus the accepted samples, modulo 2\ :sup:`48`. Like
        ``sample_count_carry`` it presets the counter through
        ``CTR_SAMPLE_COUNT_PATH`` and ``CTR_SAMPLE_INDEX_PATH``, and the stream
@@ -345,11 +346,14 @@ the same input sample.
        ``OFFER_SKIPS`` of client 1 equals its offers (one per window and one
        for the window after the last record), clients 2 and 3 read 0, and
        client 0 reads its offers less its snapshot captures, less at most
-       the offers that came while a job of the channel was between its close
-       and its result. The first eight channels collect their first windows,
+       the offers that came while a job of the channel was between its first
+       snapshot sample and its result (an offer that meets the open snapshot
+       is held to its close and then ignored, because the one-burst job is
+       queued). The first eight channels collect their first windows,
        and channels 8 to 19, which waited from their first offers with
        *n* - 8 channels ahead, start collecting within the scheduler's
-       waiting bound. The offers and captures are counted by the probes
+       waiting bound, whose shortest ``PERIOD`` the test's period must
+       meet. The offers and captures are counted by the probes
        below.
      - Offer queue and skipped offers, waiting channels
    * - ``long_handoff_search``

@@ -191,9 +191,8 @@ task automatic test_sample_count_wrap();
   check_channel_records(1, COLD_CHANNEL, start, WINDOWS, 0);
   check_channel_records(2, COAST_CHANNEL, start, WINDOWS, 15);
 
-  // Bursts go to every other window, because the next offer comes while the
-  // snapshot is still open. A collection that restarted at the wrap would
-  // report after window 4 instead of window 2.
+  // The first job takes windows 0 and 1, so it ends before the wrap, and
+  // its result comes before window 4
   results = results_of(1, COLD_CHANNEL);
   note($sformatf("channel %0d reported %0d results", COLD_CHANNEL, results));
   check(results >= 1, $sformatf(
@@ -347,7 +346,8 @@ task automatic test_offer_queue_overflow();
 
   // An acquiring window leaves the tracking bank with its NCO update, so the
   // updates count the offers. An offer that came while the channel's job was
-  // between its close and its result may have been ignored.
+  // between its first snapshot sample and its result may have been ignored,
+  // either at once or when it was held to the snapshot's close.
   note("skipped offers of each client");
   for (int n = 0; n < NUM_CHANNELS; n++) begin
     offers[n] = 0;
@@ -357,7 +357,7 @@ task automatic test_offer_queue_overflow();
     offers[nco_updates[k].update.slot]++;
     foreach (engine_results[r]) begin
       if (int'(engine_results[r].result.job.channel) == int'(nco_updates[k].update.slot) &&
-          time_reached(nco_updates[k].now, engine_results[r].result.job.last_close) &&
+          time_reached(nco_updates[k].now, engine_results[r].result.job.first_time[0]) &&
           !time_reached(nco_updates[k].now, sample_time_t'(engine_results[r].sample + 32))) begin
         ignorable[nco_updates[k].update.slot]++;
       end
@@ -395,6 +395,9 @@ task automatic test_offer_queue_overflow();
   // The first eight channels take the slots at their first offers, and the
   // others wait in enable order, so channel n has n - 8 channels ahead
   note("waiting bound of the channels that waited from the first window");
+  check(period >= (TEST_OFFSETS + 292 + guard) * TEST_DECIM + 4128 &&
+            period >= (356 + 2 * guard) * TEST_DECIM + 302, $sformatf(
+        "PERIOD %0d is below the shortest period of the waiting bound", period));
   for (int n = 0; n < NUM_CHANNELS; n++) first_window[n] = -1;
   grid = start - longint'(TEST_OFFSETS / 2 + guard) * TEST_DECIM;
   foreach (engine_jobs[k]) begin
