@@ -735,17 +735,14 @@ task automatic test_sched_consecutive_bursts();
   setup_channel(CHANNEL, CLIENT, start, cold_setup(bursts));
   start_stream();
 
-  // Poll the result until the stream stops
+  // Poll the results until the stream stops
+  stream_polling(start + longint'(WINDOWS) * period - STOP_MARGIN, 4'(1 << CLIENT));
   first_result = 0;
-  while (u_source.accepted < start + longint'(WINDOWS) * period - STOP_MARGIN) begin
-    poll_acq(CLIENT);
-    if (first_result == 0 && results_of(CLIENT, CHANNEL) != 0) first_result = acq_seen[$].sample;
-    repeat (ACQ_POLL_CYCLES) @(posedge clk_i);
+  foreach (acq_seen[k]) begin
+    if (first_result == 0 && acq_seen[k].client == CLIENT && acq_seen[k].channel == CHANNEL) begin
+      first_result = acq_seen[k].sample;
+    end
   end
-  u_source.stop();
-  repeat (DRAIN_CYCLES) @(posedge clk_i);
-  poll_acq(CLIENT);
-  if (first_result == 0 && results_of(CLIENT, CHANNEL) != 0) first_result = acq_seen[$].sample;
 
   note("the first job completes within its windows and the job time");
   limit = start + longint'(bursts) * period + job_samples + POLL_SAMPLES;
