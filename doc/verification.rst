@@ -293,7 +293,7 @@ the same input sample.
        channel takes two-burst jobs in the default build (one in the
        reduced build). Two bursts are enough to fill a set through the
        ramp combine, and four would double the wait for each capture
-       result, because captures take every other window.
+       result.
      - A capture job behind its own client's searches
    * - ``sched_set_fences``
      - ``SET_CMD`` is refused, and changes no set, buffer count or result,
@@ -303,6 +303,23 @@ the same input sample.
        set with a search queued. An armed set releases at once, and a held
        set returns its buffers to its own client.
      - Retained-set fences
+   * - ``sched_consecutive_bursts``
+     - Channel 7 of client 2 starts cold at ``PERIOD_MIN`` (32,768
+       samples) with four-burst jobs of 17 hypotheses (one burst in the
+       reduced build) and no verification. The first result must be read
+       within the four windows of its bursts plus the job time,
+       (64 + 2\ *G*) × 256 + 1,280 engine cycles as 16ths of a sample plus
+       *R* + 32 *B* + 32 samples (17,408 cycles in the reduced build), and
+       within that job time of the job's last snapshot close. The engine
+       job's bursts must be the snapshots of windows 0 to *B* - 1, each
+       first sample within *R* samples of the start that its snapshot asked
+       for and equal to it plus the job's grid offset. No offer of any client
+       is skipped (``OFFER_SKIPS`` 0), because the offer that arrives while a
+       snapshot is open is held and decided at its close. In six windows the
+       captures are windows 0 to 3, 5 and 6 (0, 2, 4 and 6 in the reduced
+       build), and every window yields one acquiring record on the period
+       grid.
+     - Consecutive windows of a multi-burst collection
    * - ``sample_count_wrap``
      - The sample counter is preset so that the 48-bit sample time wraps inside
        the third window of three channels: one that loses lock after two
@@ -310,9 +327,10 @@ the same input sample.
        burst in the reduced build) and one that keeps missing. Every window
        yields one record in order, with its time of arrival on the period grid
        modulo 2\ :sup:`48`. The cold channel reports its first result before
-       window 4 starts, so its collection did not restart at the wrap (its
-       bursts take every other window, because the next offer arrives while the
-       snapshot is still open). The counter and a PPS latch read after the wrap
+       window 4 starts. Its first job takes windows 0 and 1, because the offer
+       that meets an open snapshot is held to its close, so it ends before the
+       wrap, and a collection across the wrap is not tested here. The counter
+       and a PPS latch read after the wrap
        equal the preset plus the accepted samples, modulo 2\ :sup:`48`. Like
        ``sample_count_carry`` it presets the counter through
        ``CTR_SAMPLE_COUNT_PATH`` and ``CTR_SAMPLE_INDEX_PATH``, and the stream
@@ -328,11 +346,14 @@ the same input sample.
        ``OFFER_SKIPS`` of client 1 equals its offers (one per window and one
        for the window after the last record), clients 2 and 3 read 0, and
        client 0 reads its offers less its snapshot captures, less at most
-       the offers that came while a job of the channel was between its close
-       and its result. The first eight channels collect their first windows,
+       the offers that came while a job of the channel was between its first
+       snapshot sample and its result (an offer that meets the open snapshot
+       is held to its close and then ignored, because the one-burst job is
+       queued). The first eight channels collect their first windows,
        and channels 8 to 19, which waited from their first offers with
        *n* - 8 channels ahead, start collecting within the scheduler's
-       waiting bound. The offers and captures are counted by the probes
+       waiting bound, whose shortest ``PERIOD`` the test's period must
+       meet. The offers and captures are counted by the probes
        below.
      - Offer queue and skipped offers, waiting channels
    * - ``long_handoff_search``
@@ -361,14 +382,20 @@ the same input sample.
        write, one event per wait and none with an empty ring.
      - Status event and clear in one cycle, every interrupt cause
 
-Every top-level test compiles ``dv/tb/ctr_probe.f``, which binds three
+Every top-level test compiles ``dv/tb/ctr_probe.f``, which binds four
 probes to ports that the unit chapters specify. ``ctr_acq_probe`` logs the
 jobs and results on the acquisition engine's job and result ports with the
 sample count at the handshake. ``ctr_track_probe`` logs every NCO update of
 the tracking bank (``update_valid_o``, ``update_o``) with the bank's present
 time (``now_i``), and the cycles of the hand-off handshake and its
 acknowledgement. ``ctr_sched_probe`` logs the sample count of every snapshot
-capture that the scheduler sends (``update_valid_o``). The probes name no
+capture that the scheduler sends (``update_valid_o``). ``ctr_chan_probe``
+watches the channelizer's frames (``frame_valid_i``, ``frame_time_i``) and
+its tracking update port (``trk_update_valid_i``, ``trk_update_i``), and its
+assertion ``TrackUpdateBeforeEpoch`` fails every test in which a tracking
+NCO update arrives in or after the cycle of the frame of its epoch sample.
+At the end of the run it prints the number of updates, the late ones and the
+least lead of an update over the latest frame, in samples. The probes name no
 other signal of the design.
 
 Load run
