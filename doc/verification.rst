@@ -791,10 +791,17 @@ other rows mostly in the reduced build, which simulates faster.
      - ``case_capture_behind_tracking_load`` (reduced)
    * - Refill of slots after a start far in the past
      - ``case_refill_after_enable`` (reduced)
+   * - Windows after a result that cannot settle
+     - ``case_catch_up_after_result`` (reduced)
+   * - Multi-burst collection on consecutive windows
+     - ``sched_consecutive_bursts`` (default)
 
-The set runs the ramp combine at the top level only in
-``sched_capture_first``, which checks when the results come back but not the
-combined map. The unit tests ``acq_engine`` and ``acq_engine_random`` compare
+The set runs the ramp combine at the top level in ``sched_capture_first``
+and ``sched_consecutive_bursts``, which check when the results come back and
+which windows the bursts came from, but not the combined map.
+``sched_consecutive_bursts`` runs on the default build, because the reduced
+build has no multi-burst collection (its own expectation runs in ``make
+regress``). The unit tests ``acq_engine`` and ``acq_engine_random`` compare
 every combined cell with the model, and ``case_four_burst_acquisition`` and
 ``case_combine_edge_rows`` check the combine against the model at the top
 level in ``make regress``.
@@ -835,6 +842,10 @@ wall seconds of an 8-job run.
    * - ``case_refill_after_enable``
      - 168 (CPU)
      - The start epoch and the marked windows are the same in both builds.
+   * - ``case_catch_up_after_result``
+     - 148 (CPU)
+     - The moving update epoch after a result and the marked windows are the
+       same in both builds.
 
 A test listed in ``dv/tests/known_failures.txt`` stays in the set. The
 runner prints it as ``KNOWN`` with the reason from the list and does not fail
