@@ -5,7 +5,7 @@ set options [dict create \
   -top ctr_top -list rtl/ctr.f -sdc syn/ctr.sdc -out build/synth \
   -libs {} -macro_libs {} -lefs {} -dont_use {} -params {} -defines {} \
   -threads 1 -effort medium -paths 5 -memory_limit 4096 -reset rst_ni \
-  -figures {} -stages {} -same_polarity 0 -reference {} -fail_on_slack 1 -keep {}]
+  -figures {} -stages {} -same_polarity 0 -reference {} -fail_on_slack 1 -keep {} -cache {}]
 foreach {name value} $argv {
   if {![dict exists $options $name]} {
     puts stderr "synth: unknown option $name"
@@ -82,6 +82,13 @@ if {[llength $kept]} {
   progress "keeping [llength $kept] units with their ports: $kept"
   set_keep_hierarchy -ports {*}$kept
 }
+
+# Reuse the steps of unchanged modules from earlier runs
+# The netlist is the same with and without the cache, so it only saves time.
+if {[dict get $options -cache] ne {}} {
+  file mkdir [dict get $options -cache]
+  set_build_cache [dict get $options -cache]
+}
 if {[dict get $options -same_polarity]} {
   set_design_rules -same_polarity
 }
@@ -115,6 +122,12 @@ report_memories > $out/memories.txt
 report_check_types > $out/design_rules.txt
 report_estimate -path_count 4 > $out/estimate.txt
 report_checks -path_count 10000000 -format end > $out/endpoints.txt
+if {[llength $kept]} {
+  report_borders > $out/borders.txt
+}
+if {[dict get $options -cache] ne {}} {
+  report_cache > $out/cache.txt
+}
 
 # Name the unit of an end point by its first instance
 proc unit_of {name} {
@@ -219,6 +232,9 @@ puts $handle "Synthesis of $top"
 puts $handle ""
 puts $handle [format "%-28s %s" "parameters" [dict get $options -params]]
 puts $handle [format "%-28s %s" "constraints" [dict get $options -sdc]]
+if {[llength $kept]} {
+  puts $handle [format "%-28s %s" "built alone and kept" $kept]
+}
 puts $handle [format "%-28s %.1f ps" "worst setup slack" $worst]
 if {$estimated ne {}} {
   puts $handle [format "%-28s %.1f ps" "  with the layout estimate" $estimated]

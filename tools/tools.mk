@@ -25,12 +25,15 @@ SYNTH_MEMORY_LIMIT ?= 4096
 # this the reports time such nets unbuffered, hundreds of ps late, although
 # layout repairs them.
 SYNTH_FIGURES ?= pin_trees 8
+# Steps of modules whose text, settings and port times are unchanged are
+# taken from here, which gives the same netlist in less time
+SYNTH_CACHE ?= $(abspath $(BUILD))/synth-cache
 SYNTH_RUN = gatesyn tools/synth.tcl -top $(1) -out $(2) -params "$(3)" \
   -defines "$(SYNTH_DEFINES)" -list $(SYNTH_LIST) -sdc $(SYNTH_SDC) \
   -libs "$(SYNTH_LIBS)" -macro_libs "$(SYNTH_MACRO_LIBS)" -lefs "$(SYNTH_LEFS)" \
   -dont_use "$(SYNTH_DONT_USE)" -figures "$(SYNTH_FIGURES)" \
   -memory_limit $(SYNTH_MEMORY_LIMIT) -threads $(SYNTH_THREADS) \
-  -effort $(SYNTH_EFFORT)
+  -effort $(SYNTH_EFFORT) -cache "$(SYNTH_CACHE)"
 
 # Gate-level simulation of a netlist from unknown values, with the cells'
 # delay paths and timing checks off
