@@ -40,8 +40,10 @@ module ctr_mult #(
   localparam int unsigned SEGMENTS = FINE ? FINE_SEGMENTS : 1;
   localparam int unsigned SEGMENT_W = FINE ? WORD_W : P_W;
   localparam int unsigned FIELD_W = SEGMENT_W + 2;
-  localparam int unsigned X_BITS = X_DIGIT_W + 1;
-  localparam int unsigned Y_BITS = Y_DIGIT_W + 1;
+  // An operand of one digit keeps its own width, so a narrow one adds no
+  // rows of copied sign bits
+  localparam int unsigned X_BITS = (X_DIGITS == 1) ? X_W : X_DIGIT_W + 1;
+  localparam int unsigned Y_BITS = (Y_DIGITS == 1) ? Y_W : Y_DIGIT_W + 1;
   localparam int unsigned ROW_W = X_BITS + Y_BITS;
   localparam int unsigned ROWS = Y_BITS + 1;
   localparam int unsigned PART_W = (P_W < ROW_W) ? P_W : ROW_W;
@@ -179,12 +181,12 @@ module ctr_mult #(
   assign y_op = y_pipe[INPUT_STAGES];
 
   // Split into digits, unsigned below the top digit
-  logic signed [X_DIGIT_W:0] x_digit[X_DIGITS];
-  logic signed [Y_DIGIT_W:0] y_digit[Y_DIGITS];
+  logic signed [X_BITS-1:0] x_digit[X_DIGITS];
+  logic signed [Y_BITS-1:0] y_digit[Y_DIGITS];
 
   for (genvar i = 0; i < X_DIGITS; i++) begin : g_x_digit
     if (i == X_DIGITS - 1) begin : g_top
-      assign x_digit[i] = (X_DIGIT_W + 1)'($signed(x_op[X_W-1:X_DIGIT_W*i]));
+      assign x_digit[i] = X_BITS'($signed(x_op[X_W-1:X_DIGIT_W*i]));
     end else begin : g_low
       assign x_digit[i] = $signed({1'b0, x_op[X_DIGIT_W*i+:X_DIGIT_W]});
     end
@@ -192,7 +194,7 @@ module ctr_mult #(
 
   for (genvar j = 0; j < Y_DIGITS; j++) begin : g_y_digit
     if (j == Y_DIGITS - 1) begin : g_top
-      assign y_digit[j] = (Y_DIGIT_W + 1)'($signed(y_op[Y_W-1:Y_DIGIT_W*j]));
+      assign y_digit[j] = Y_BITS'($signed(y_op[Y_W-1:Y_DIGIT_W*j]));
     end else begin : g_low
       assign y_digit[j] = $signed({1'b0, y_op[Y_DIGIT_W*j+:Y_DIGIT_W]});
     end
