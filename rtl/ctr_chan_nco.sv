@@ -111,6 +111,8 @@ module ctr_chan_nco
   logic                      s3_freq_carry_q;
   logic signed  [      31:0] s3_rate_cur_q;
   logic         [      31:0] s3_cycles_q;
+  logic         [      31:0] s3_cycles_up_q;
+  logic         [      31:0] s3_cycles_down_q;
   decim_t                    s3_decim_cur_q;
   logic         [       7:0] s3_count_next_q;
   logic         [       5:0] s3_dec_count_next_q;
@@ -241,6 +243,8 @@ module ctr_chan_nco
     s3_freq_carry_q   <= freq_lo_sum[32];
     s3_rate_cur_q     <= rate_cur;
     s3_cycles_q       <= s2_cycles_q;
+    s3_cycles_up_q    <= s2_cycles_q + 32'd1;
+    s3_cycles_down_q  <= s2_cycles_q - 32'd1;
     s3_decim_cur_q    <= decim_cur;
     s3_count_next_q   <= decimate ? 8'd0 : count_cur + 8'd1;
     s3_decimate_q     <= decimate;
@@ -258,7 +262,17 @@ module ctr_chan_nco
   logic [31:0] cycles_next;
 
   assign freq_hi_next = s3_freq_hi_q + {32{s3_rate_cur_q[31]}} + 32'(s3_freq_carry_q);
-  assign cycles_next  = s3_cycles_q + {32{s3_freq_hi_q[31]}} + 32'(s3_phase_carry_q);
+
+  // Pick the cycle count from sums formed a stage early, so that no add sits
+  // between the carries and the sixteen slot counts
+  always_comb begin
+    cycles_next = s3_cycles_q;
+    if (s3_phase_carry_q && !s3_freq_hi_q[31]) begin
+      cycles_next = s3_cycles_up_q;
+    end else if (!s3_phase_carry_q && s3_freq_hi_q[31]) begin
+      cycles_next = s3_cycles_down_q;
+    end
+  end
 
   // Write back slot state sixteen cycles before the slot is read again
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
