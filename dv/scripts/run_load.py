@@ -66,7 +66,7 @@ def sliding_shares(text, weights, span_ms, step_ms):
             error = abs(share - target) / target
             if error > worst[client]:
                 worst[client], worst_start[client] = error, start
-    return (count, worst, worst_start) if count else None
+    return (count, worst, worst_start, first, start + span) if count else None
 
 
 def result_spacing(text):
@@ -92,25 +92,28 @@ def result_spacing(text):
 
 def t4_spread(text):
     """Worst, mean and nearest-rank percentiles of the capture jobs' T4 under load, in ms."""
-    jobs = T4_JOB.findall(text)
-    values = sorted(float(job[6]) for job in jobs if job[7])
+    jobs = [job for job in T4_JOB.findall(text) if job[7]]
+    values = sorted(float(job[6]) for job in jobs)
     if not values:
         return None
 
     def pick(fraction):
         return values[max(0, math.ceil(fraction * len(values)) - 1)]
 
-    return len(values), values[-1], sum(values) / len(values), pick(0.5), pick(0.9), pick(0.99)
+    closes = [int(job[4]) for job in jobs]
+    return (len(values), values[-1], sum(values) / len(values), pick(0.5), pick(0.9), pick(0.99),
+            min(closes), max(closes))
 
 
 def close_grid(text, period):
-    """Distinct offsets of each capture job's last close on the grid its channel was restarted with.
+    """Offsets of each capture job's last close on the grid its channel was restarted with.
 
     A four-burst job of a channel restarted at sample F closes its last burst on F + k * period
-    plus a fixed window length, so one offset for every job shows that the last closes, and
-    with them the T4 figures, are on the programmed windows."""
+    plus a fixed delay, so one offset for every job of a channel shows that the last closes, and
+    with them the T4 figures, are on the programmed windows. The delay can differ by a few
+    samples between channels, which sit on different channelizer slots."""
     starts = {}
-    offsets = set()
+    offsets = {}
     checked = 0
     events = sorted([(m.start(), "restart", m.groups()) for m in RESTART.finditer(text)]
                     + [(m.start(), "job", m.groups()) for m in T4_JOB.finditer(text)])
@@ -118,9 +121,10 @@ def close_grid(text, period):
         if kind == "restart":
             starts[int(fields[0])] = int(fields[1])
         elif int(fields[1]) in starts and int(fields[4]) > starts[int(fields[1])]:
-            offsets.add((int(fields[4]) - starts[int(fields[1])]) % period)
+            channel = int(fields[1])
+            offsets.setdefault(channel, set()).add((int(fields[4]) - starts[channel]) % period)
             checked += 1
-    return checked, sorted(offsets)
+    return checked, {channel: sorted(values) for channel, values in sorted(offsets.items())}
 
 
 def t4_jobs(text):
@@ -201,8 +205,9 @@ def summarize(label, text, returncode, rate, seconds, period):
                                      f"{100 * (b / sum(busy) - w / sum(weights)) / (w / sum(weights)):.2f}%"
                                      for c, (b, w) in enumerate(zip(busy, weights))))
     if sliding:
-        count, worst, worst_start = sliding
-        lines.append(f"  every 100 ms window in 1 ms steps ({count} windows): worst share error "
+        count, worst, worst_start, first, end = sliding
+        lines.append(f"  every 100 ms window in 1 ms steps ({count} windows, samples {first} to "
+                     f"{end}): worst share error "
                      + ", ".join(f"client {c} {100 * e:.2f}% (from sample {s})"
                                  for c, (e, s) in enumerate(zip(worst, worst_start))))
     else:
@@ -219,14 +224,22 @@ def summarize(label, text, returncode, rate, seconds, period):
     spread = t4_spread(text)
     if spread:
         lines.append("  T4 of {} capture jobs under load: worst {:.3f} ms, mean {:.3f} ms, "
-                     "median {:.3f} ms, 90% {:.3f} ms, 99% {:.3f} ms".format(*spread))
+                     "median {:.3f} ms, 90% {:.3f} ms, 99% {:.3f} ms, last closes from sample "
+                     "{} to {}".format(*spread))
     jobs, outside, kinds = t4_jobs(text)
     lines.append(f"  capture jobs: {jobs} in all, {outside} finished outside the measured span, "
                  "bursts x hypotheses " + (", ".join(f"{b}x{h}" for b, h in kinds) or "none"))
     checked, offsets = close_grid(text, period)
-    lines.append(f"  last closes of {checked} jobs of restarted channels, offsets on the channel's "
-                 f"grid: {', '.join(str(o) for o in offsets)} samples" if checked else
-                 "  last closes on the channel's grid: not checked, the log names no restart")
+    if checked:
+        spread = [channel for channel, values in offsets.items() if len(values) > 1]
+        lines.append(f"  last closes of {checked} jobs of {len(offsets)} restarted channels on "
+                     "their grids, offsets in samples: "
+                     + ", ".join(f"channel {c} {'/'.join(str(v) for v in values)}"
+                                 for c, values in offsets.items())
+                     + (f"; channels {' '.join(str(c) for c in spread)} with more than one offset"
+                        if spread else "; one offset for each channel"))
+    else:
+        lines.append("  last closes on the channel's grid: not checked, the log names no restart")
     t4 = T4.search(text)
     lines.append(f"  T4: {t4.group(1)} jobs, worst {t4.group(2)} ms, mean {t4.group(3)} ms"
                  if t4 else "  T4: not reported")
