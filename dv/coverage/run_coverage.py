@@ -388,8 +388,40 @@ def read_known_misses(path):
     return known
 
 
+def missed_points(lines, branches, exclusions, path):
+    """Line numbers of the missed lines and of the lines holding missed branches."""
+    ranges = exclusions.get(path, [])
+    missed_lines = sorted(line for line, count in lines.get(path, {}).items()
+                          if not count and not excluded(ranges, line, "line"))
+    missed_branches = defaultdict(int)
+    for (line, _block, _branch), count in branches.get(path, {}).items():
+        if not count and not excluded(ranges, line, "branch"):
+            missed_branches[line] += 1
+    return missed_lines, dict(missed_branches)
+
+
+def report_known_lines(handle, paths, lines, branches, exclusions, known):
+    """List every missed line and branch of the files below the floor, with its listed reason."""
+    handle.write("\nMissed lines and branches of the known files below the floor\n")
+    unexplained = 0
+    for path in sorted(paths):
+        missed_lines, missed_branches = missed_points(lines, branches, exclusions, path)
+        for line in sorted(set(missed_lines) | set(missed_branches)):
+            what = []
+            if line in missed_lines:
+                what.append("line")
+            if line in missed_branches:
+                what.append(f"{missed_branches[line]} branch" + ("es" if missed_branches[line] > 1 else ""))
+            reason = known.get(f"{path}:{line}")
+            if reason is None:
+                unexplained += 1
+            handle.write(f"{path}:{line:<5} {', '.join(what):22} "
+                         f"{reason if reason is not None else 'NO REASON LISTED'}\n")
+    return unexplained
+
+
 def report_files(handle, title, paths, lines, branches, exclusions, target, compiled,
-                 known=None, check_total=False):
+                 known=None, check_total=False, below_known=None):
     handle.write(f"\n{title}\n")
     handle.write(f"{'file':34} {'lines':>13} {'%':>6} {'branches':>13} {'%':>6}  excl  result\n")
     misses = 0
@@ -405,6 +437,8 @@ def report_files(handle, title, paths, lines, branches, exclusions, target, comp
         elif percent(line_pair) < target or percent(branch_pair) < target:
             if known is not None and path in known:
                 result = "BELOW, known"
+                if below_known is not None:
+                    below_known.append(path)
             else:
                 result = "BELOW"
                 misses += 1
@@ -632,8 +666,11 @@ def main():
 
         # Every RTL file of the design from all tests
         known = read_known_misses(args.known_misses)
+        below_known = []
         misses += report_files(handle, "Design (all tests merged)", rtl_files, lines, branches,
-                               exclusions, args.target, compiled, known, check_total=True)
+                               exclusions, args.target, compiled, known, check_total=True,
+                               below_known=below_known)
+        unexplained = report_known_lines(handle, below_known, lines, branches, exclusions, known)
 
         # Cover points of the test plan
         points = read_points(merged + ".dat")
@@ -652,7 +689,11 @@ def main():
         if known:
             handle.write("\nKnown misses, each with its reason\n")
             for name, reason in known.items():
-                handle.write(f"{name:34} {reason}\n")
+                if ":" not in name:
+                    handle.write(f"{name:34} {reason}\n")
+        if unexplained:
+            handle.write(f"\n{unexplained} missed lines of known files have no reason listed in "
+                         f"{args.known_misses}\n")
         handle.write(f"\n{'TARGET MET' if misses == 0 else f'TARGET NOT MET ({misses} misses)'}\n")
 
     with open(report_path, encoding="utf-8") as handle:
