@@ -613,14 +613,18 @@ def main():
             f"coverage: builds failed for {' '.join(failed)}")
         return 1 if failed else 0
 
-    # Keep the outcomes, so a later report-only pass can show them
+    # Keep the outcomes beside those of earlier passes into the same folder, so that a pass
+    # narrowed by --only and a later report-only pass can show every test's last outcome
     results_path = os.path.join(args.out, "results.json")
-    if results:
-        with open(results_path, "w", encoding="utf-8") as handle:
-            json.dump(results, handle, indent=1)
-    elif os.path.exists(results_path):
+    earlier = {}
+    if os.path.exists(results_path):
         with open(results_path, encoding="utf-8") as handle:
-            results = {name: tuple(value) for name, value in json.load(handle).items()}
+            earlier = {name: tuple(value) for name, value in json.load(handle).items()}
+    if results:
+        earlier.update(results)
+        with open(results_path, "w", encoding="utf-8") as handle:
+            json.dump(earlier, handle, indent=1)
+    results = earlier
 
     # Merge all data and each unit's data
     data = {}
