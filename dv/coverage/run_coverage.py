@@ -469,6 +469,19 @@ def estimates(args, builds):
         entry["priority"] = entry["estimate"] + max(t["estimate"] for t, _, _ in entry["tests"])
 
 
+def save_results(path, results):
+    """Write the outcomes over those of earlier passes into the same folder; return them all."""
+    merged = {}
+    if os.path.exists(path):
+        with open(path, encoding="utf-8") as handle:
+            merged = {name: tuple(value) for name, value in json.load(handle).items()}
+    merged.update(results)
+    with open(path + ".new", "w", encoding="utf-8") as handle:
+        json.dump(merged, handle, indent=1)
+    os.replace(path + ".new", path)
+    return merged
+
+
 def run_all(args, builds):
     """Build every testbench once and run its tests, the longest chains first."""
     estimates(args, builds)
@@ -481,7 +494,7 @@ def run_all(args, builds):
         f"builds on {args.jobs} jobs, builds with the longest chains first")
 
     def run_test(entry, test, out, run_args, binary):
-        with slots.hold(1, test["estimate"]):
+        with slots.hold(1, -test["estimate"] if args.shortest_first else test["estimate"]):
             if not entry["prepared"].get(test["name"], True) or (
                     test["name"] not in entry["prepared"] and not prepare(test, out)):
                 passed, detail, seconds = False, f"preparation failed, log {out}/prep.log", 0.0
@@ -491,6 +504,9 @@ def run_all(args, builds):
         with lock:
             results[test["name"]] = (passed, detail)
             figures[test["name"]] = seconds
+            # Keep each outcome at once, so that a pass stopped part way still reports it
+            if not args.build_only:
+                save_results(os.path.join(args.out, "results.json"), {test["name"]: (passed, detail)})
 
     def build_and_run(entry, pool):
         # Prepare first the tests whose generated files are compiled in
@@ -576,6 +592,9 @@ def main():
     parser.add_argument("--build-only", action="store_true",
                         help="build every testbench of the selection and run nothing, so "
                              "that a later run finds them up to date")
+    parser.add_argument("--shortest-first", action="store_true",
+                        help="run the shortest tests first, after the builds, so that a run "
+                             "cut short still holds the most tests")
     parser.add_argument("--report-only", action="store_true",
                         help="report from the coverage data of an earlier run")
     args = parser.parse_args()
@@ -615,16 +634,7 @@ def main():
 
     # Keep the outcomes beside those of earlier passes into the same folder, so that a pass
     # narrowed by --only and a later report-only pass can show every test's last outcome
-    results_path = os.path.join(args.out, "results.json")
-    earlier = {}
-    if os.path.exists(results_path):
-        with open(results_path, encoding="utf-8") as handle:
-            earlier = {name: tuple(value) for name, value in json.load(handle).items()}
-    if results:
-        earlier.update(results)
-        with open(results_path, "w", encoding="utf-8") as handle:
-            json.dump(earlier, handle, indent=1)
-    results = earlier
+    results = save_results(os.path.join(args.out, "results.json"), results)
 
     # Merge all data and each unit's data
     data = {}
