@@ -411,8 +411,10 @@ each client is never restarted. The run takes one simulation per weight set
        engine result. A search repeats the client and last close of the job
        that filled its set, so it is not counted. The target is 20 ms. The
        log names the first window of every restart, and the summary gives
-       the offset of each capture job's last close on that grid, which must
-       be one value.
+       the offset of each capture job's last close on that grid for each
+       channel, which must be one value per channel. Between channels the
+       offset differed by up to 14 samples in ``make load``, so it is not
+       compared across channels.
 
 ``build/load/load.txt`` holds the figures of each weight set and the
 simulated cycles per second. A run with a shorter window than 100 ms says
@@ -430,6 +432,63 @@ simulator can take hours to run, so ``make load-verilator`` builds the same
 testbench with Verilator on ``LOAD_THREADS`` threads (3 by default) and runs
 the weight sets one after the other. ``tools/README.rst`` gives the speed of
 each.
+
+Coverage
+--------
+
+``make coverage`` builds the tests of ``COVERAGE_LISTS`` with Verilator, with
+line, branch and cover-point coverage and the assertions on, runs them, merges
+their data and writes ``build/coverage/report.txt``. The run fails when a file
+of ``rtl/ctr.f`` or the design total is below 90% of its lines or branches,
+or when a cover point of ``dv/coverage/cover_points.txt`` is not hit, unless
+``dv/coverage/known_misses.txt`` lists the file or point with its reason.
+For a listed file the report prints every missed line and branch with the
+reason that the list gives for it as ``FILE:LINE``, or ``NO REASON LISTED``.
+Exclusions and their reasons are in ``dv/coverage/exclusions.txt``.
+
+The runner keeps each test's outcome in ``build/coverage/results.json`` as
+the test ends, beside the outcomes of earlier passes into the same folder. A
+pass narrowed with ``ONLY`` therefore adds to an earlier one, and
+``--report-only`` reports all of them together. ``--shortest-first`` runs the
+shortest tests first, so that a pass that is stopped still holds the most
+tests.
+
+The set of CI takes the unit tests and the short directed top-level tests.
+``make coverage COVERAGE_TOP=.`` takes every top-level test, which costs
+Verilator far more than the simulator, because it runs the top level at
+about 1,500 to 2,000 cycles a second with coverage. The estimate below takes
+the cycles of each model case from its scenario (samples and drain) and those
+of each directed test from its recorded simulator time, at 11,300 cycles a
+second on the default build and 20,000 on the reduced build. Those times
+include compiling and linking, so the directed figure is an upper bound
+(``pps_latch`` was estimated at 220,000 cycles and ran 11,500).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part of ``COVERAGE_TOP=.``
+     - Runs
+     - Cycles
+     - CPU hours
+   * - Model cases
+     - 51
+     - 200 million
+     - 28 to 37
+   * - Directed tests
+     - 57
+     - at most 91 million
+     - at most 13 to 17
+   * - ``long_handoff_search``
+     - 2
+     - no recorded time
+     - not estimated
+   * - Two top-level builds (543 s of CPU for the reduced build)
+     - 2
+     -
+     - 0.3
+
+The whole set therefore needs about 30 to 55 CPU hours, which is 5 to 9
+hours on six cores and 15 to 27 hours on two.
 
 Reference model cases
 ---------------------
