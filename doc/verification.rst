@@ -412,9 +412,10 @@ each client is never restarted. The run takes one simulation per weight set
        that filled its set, so it is not counted. The target is 20 ms. The
        log names the first window of every restart, and the summary gives
        the offset of each capture job's last close on that grid for each
-       channel, which must be one value per channel. Between channels the
-       offset differed by up to 14 samples in ``make load``, so it is not
-       compared across channels.
+       channel, and flags a channel with more than one. In the 125 ms run of
+       ``make load`` the offsets of the 20 restarted channels spread from
+       21,705 to 21,757 samples, and channels 0, 6 and 12 each had two
+       offsets 6 or 7 samples apart, which is not explained yet.
 
 ``build/load/load.txt`` holds the figures of each weight set and the
 simulated cycles per second. A run with a shorter window than 100 ms says
