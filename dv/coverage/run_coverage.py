@@ -388,8 +388,40 @@ def read_known_misses(path):
     return known
 
 
+def missed_points(lines, branches, exclusions, path):
+    """Line numbers of the missed lines and of the lines holding missed branches."""
+    ranges = exclusions.get(path, [])
+    missed_lines = sorted(line for line, count in lines.get(path, {}).items()
+                          if not count and not excluded(ranges, line, "line"))
+    missed_branches = defaultdict(int)
+    for (line, _block, _branch), count in branches.get(path, {}).items():
+        if not count and not excluded(ranges, line, "branch"):
+            missed_branches[line] += 1
+    return missed_lines, dict(missed_branches)
+
+
+def report_known_lines(handle, paths, lines, branches, exclusions, known):
+    """List every missed line and branch of the files below the floor, with its listed reason."""
+    handle.write("\nMissed lines and branches of the known files below the floor\n")
+    unexplained = 0
+    for path in sorted(paths):
+        missed_lines, missed_branches = missed_points(lines, branches, exclusions, path)
+        for line in sorted(set(missed_lines) | set(missed_branches)):
+            what = []
+            if line in missed_lines:
+                what.append("line")
+            if line in missed_branches:
+                what.append(f"{missed_branches[line]} branch" + ("es" if missed_branches[line] > 1 else ""))
+            reason = known.get(f"{path}:{line}")
+            if reason is None:
+                unexplained += 1
+            handle.write(f"{path}:{line:<5} {', '.join(what):22} "
+                         f"{reason if reason is not None else 'NO REASON LISTED'}\n")
+    return unexplained
+
+
 def report_files(handle, title, paths, lines, branches, exclusions, target, compiled,
-                 known=None, check_total=False):
+                 known=None, check_total=False, below_known=None):
     handle.write(f"\n{title}\n")
     handle.write(f"{'file':34} {'lines':>13} {'%':>6} {'branches':>13} {'%':>6}  excl  result\n")
     misses = 0
@@ -405,6 +437,8 @@ def report_files(handle, title, paths, lines, branches, exclusions, target, comp
         elif percent(line_pair) < target or percent(branch_pair) < target:
             if known is not None and path in known:
                 result = "BELOW, known"
+                if below_known is not None:
+                    below_known.append(path)
             else:
                 result = "BELOW"
                 misses += 1
@@ -435,6 +469,19 @@ def estimates(args, builds):
         entry["priority"] = entry["estimate"] + max(t["estimate"] for t, _, _ in entry["tests"])
 
 
+def save_results(path, results):
+    """Write the outcomes over those of earlier passes into the same folder; return them all."""
+    merged = {}
+    if os.path.exists(path):
+        with open(path, encoding="utf-8") as handle:
+            merged = {name: tuple(value) for name, value in json.load(handle).items()}
+    merged.update(results)
+    with open(path + ".new", "w", encoding="utf-8") as handle:
+        json.dump(merged, handle, indent=1)
+    os.replace(path + ".new", path)
+    return merged
+
+
 def run_all(args, builds):
     """Build every testbench once and run its tests, the longest chains first."""
     estimates(args, builds)
@@ -447,7 +494,7 @@ def run_all(args, builds):
         f"builds on {args.jobs} jobs, builds with the longest chains first")
 
     def run_test(entry, test, out, run_args, binary):
-        with slots.hold(1, test["estimate"]):
+        with slots.hold(1, -test["estimate"] if args.shortest_first else test["estimate"]):
             if not entry["prepared"].get(test["name"], True) or (
                     test["name"] not in entry["prepared"] and not prepare(test, out)):
                 passed, detail, seconds = False, f"preparation failed, log {out}/prep.log", 0.0
@@ -457,6 +504,9 @@ def run_all(args, builds):
         with lock:
             results[test["name"]] = (passed, detail)
             figures[test["name"]] = seconds
+            # Keep each outcome at once, so that a pass stopped part way still reports it
+            if not args.build_only:
+                save_results(os.path.join(args.out, "results.json"), {test["name"]: (passed, detail)})
 
     def build_and_run(entry, pool):
         # Prepare first the tests whose generated files are compiled in
@@ -542,6 +592,9 @@ def main():
     parser.add_argument("--build-only", action="store_true",
                         help="build every testbench of the selection and run nothing, so "
                              "that a later run finds them up to date")
+    parser.add_argument("--shortest-first", action="store_true",
+                        help="run the shortest tests first, after the builds, so that a run "
+                             "cut short still holds the most tests")
     parser.add_argument("--report-only", action="store_true",
                         help="report from the coverage data of an earlier run")
     args = parser.parse_args()
@@ -579,14 +632,9 @@ def main():
             f"coverage: builds failed for {' '.join(failed)}")
         return 1 if failed else 0
 
-    # Keep the outcomes, so a later report-only pass can show them
-    results_path = os.path.join(args.out, "results.json")
-    if results:
-        with open(results_path, "w", encoding="utf-8") as handle:
-            json.dump(results, handle, indent=1)
-    elif os.path.exists(results_path):
-        with open(results_path, encoding="utf-8") as handle:
-            results = {name: tuple(value) for name, value in json.load(handle).items()}
+    # Keep the outcomes beside those of earlier passes into the same folder, so that a pass
+    # narrowed by --only and a later report-only pass can show every test's last outcome
+    results = save_results(os.path.join(args.out, "results.json"), results)
 
     # Merge all data and each unit's data
     data = {}
@@ -632,8 +680,11 @@ def main():
 
         # Every RTL file of the design from all tests
         known = read_known_misses(args.known_misses)
+        below_known = []
         misses += report_files(handle, "Design (all tests merged)", rtl_files, lines, branches,
-                               exclusions, args.target, compiled, known, check_total=True)
+                               exclusions, args.target, compiled, known, check_total=True,
+                               below_known=below_known)
+        unexplained = report_known_lines(handle, below_known, lines, branches, exclusions, known)
 
         # Cover points of the test plan
         points = read_points(merged + ".dat")
@@ -652,7 +703,11 @@ def main():
         if known:
             handle.write("\nKnown misses, each with its reason\n")
             for name, reason in known.items():
-                handle.write(f"{name:34} {reason}\n")
+                if ":" not in name:
+                    handle.write(f"{name:34} {reason}\n")
+        if unexplained:
+            handle.write(f"\n{unexplained} missed lines of known files have no reason listed in "
+                         f"{args.known_misses}\n")
         handle.write(f"\n{'TARGET MET' if misses == 0 else f'TARGET NOT MET ({misses} misses)'}\n")
 
     with open(report_path, encoding="utf-8") as handle:
