@@ -352,9 +352,10 @@ issue.
      - Deliberate test faults M15, M22 and M26 survived their tests.
      - Minor
      - M15 and M26 are proved equivalent, M26 by a proof cut down to the
-       tracking bank's entry select. M22 stays open: the module alone sees
-       closes of slots it never opened, so no legal test and no proof of the
-       scheduler alone settles it.
+       tracking bank's entry select. M22 is waived on its argument, the second and
+       last waiver: the scheduler reads a slot's start only at a kept close
+       of a window that it opened on that slot, which it does only after
+       writing the start, so the reset value is never read.
      - ``make mutants``, ``make mutant-proofs``
    * - LR-12
      - A combined peak on row 63, and in one noise draw on row 0, fails its
@@ -436,7 +437,9 @@ Those whose fix is not made are listed in the README's known issues.
        epoch is never before the update epoch of a tracking window. The
        worst time from a close to its update and offer is given in the
        tracking bank's "Update timing".
-     - Unit test ``track_snapshot_epoch``
+     - Unit test ``track_snapshot_epoch``, top-level
+       ``case_capture_behind_tracking_load`` in both builds (failed before
+       the fix with the offers skipped at the epoch check)
    * - MR-2
      - At enable the update epoch is the enable time plus 64 samples, but
        the update leaves 74 + 73 *p* cycles after it, where *p* counts the
@@ -449,7 +452,8 @@ Those whose fix is not made are listed in the README's known issues.
        opened after ``MAX_PASSES`` windows that cannot settle is marked, and
        its result is read as unsettled.
      - Unit test ``track_enable_passes`` (254 and 255 windows that cannot
-       settle)
+       settle), top-level ``case_refill_after_enable`` (failed before the
+       fix with window 255 measured where a not-settled miss is due)
    * - MR-3
      - The gain table gave the noise of the corrected frequency estimate
        as that of the prediction. The frequency carried to the next window
@@ -474,9 +478,11 @@ Those whose fix is not made are listed in the README's known issues.
        epoch, so its NCO update is late.
      - Minor
      - The search is limited to 64 propagations, so a result waits at most
-       4,696 cycles behind it, and every update leaves at least 551 cycles
-       before its epoch. Older hand-offs are refused.
-     - Assertion ``result_hold_a``, unit test ``track_handoff_long``
+       4,696 cycles behind it, and every update leaves at least 14,266 cycles
+       before its epoch (the recount of RV-2). Older hand-offs are refused.
+     - Assertion ``result_hold_a``, unit test ``track_handoff_long``,
+       top-level ``long_handoff_search`` (checks every NCO update against its
+       epoch)
    * - MR-6
      - A scheduler abort that met a tracking abort in the same cycle was
        dropped and raised again only on the next sweep.
@@ -486,3 +492,102 @@ Those whose fix is not made are listed in the README's known issues.
        window.
      - Assertion ``HeldAbortServed`` (served within 40 cycles), top-level
        tests
+
+Review of the defect fixes
+--------------------------
+
+The snapshot settling test, the moving start epoch, the hand-off search limit
+and the rules for skipped offers changed the architecture, so their
+specification was reviewed by a reviewer who had no part in them and read no
+RTL. The reviewer worked each case of MR-1, MR-2, MR-5 and the offer queue
+overflow through the new text. The MR-1 case as reported is fixed, but its
+bound rested on the budget of RV-2. MR-2 was fixed for a start and not after
+a result (RV-3). MR-5 is fixed. The overflow fix left the corners of RV-6 and
+RV-7 open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 22 8 34 30
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RV-1
+     - A multi-burst collection captures a window of its channel, the
+       channel's window closes, and the tracking bank offers the next window
+       while the snapshot, which runs *G* × *R* samples past the window, is
+       still open. The rule that skips offers during an open capture skips
+       it, so the collection captures every other window. At a period in
+       (0.5 s, 1 s] the gap between captures exceeds the 1 s limit between
+       consecutive snapshots, the collection restarts, and no job ever
+       finishes. At shorter periods it runs at half rate.
+     - Serious
+     - The continuation offer is held in one register per acquisition slot
+       and decided when the open capture's close is taken, so a collection
+       captures consecutive windows and never restarts for periods up to
+       1 s. A second offer while one is held replaces it and the older one is
+       skipped and counted.
+     - Unit tests ``sched_consecutive`` and ``sched_long_period`` (0.75 s
+       period), top-level ``sched_consecutive_bursts`` (failed before the fix
+       with the job on windows 0, 2, 4 and 6), ``case_four_burst_acquisition``
+   * - RV-2
+     - The first row of the tracking bank's update budget gave 64,985 cycles
+       where the correlator's job-time formula gives about 4,617, and the
+       margin before the snapshot's epoch was about 30 cycles, not 551. That
+       is below the 472 cycles that the scheduler may take to decide an
+       offer, so the epoch check could still skip an offered capture.
+     - Minor
+     - An offered snapshot must start at least ``OFFER_MARGIN`` (512
+       samples) after the update epoch of the bank's own update, and the
+       budget is recounted from the correlator's formula.
+     - Unit tests ``track_offer_margin`` and ``track_snapshot_epoch``,
+       top-level ``case_capture_behind_tracking_load``
+   * - RV-3
+     - After a result whose next window start lies about 510 periods in the
+       past, the update epoch stayed fixed while the bank caught up, so the
+       update left about 83,308 cycles after its epoch.
+     - Minor
+     - The update epoch moves by ``LEAD_STEP`` for every window that cannot
+       settle after a result too, as after a start.
+     - Unit test ``track_catch_up``, top-level ``case_refill_after_enable``
+   * - RV-4
+     - The first condition of the scheduler's waiting bound did not cover
+       the capture of a full snapshot, so the bound could be exceeded at
+       periods that met it.
+     - Minor
+     - Condition 1 reads *P* ≥ max((``offsets`` + 292 + *G*) × *R* +
+       4,128, (356 + 2 *G*) × *R* + 302) samples, derived from the close
+       timing of a held offer and the next snapshot's epoch.
+     - ``offer_queue_overflow`` (checks its period against the
+       condition and the waiting bound)
+   * - RV-5
+     - The cold-start rule for ``START_LO`` in the interface chapter still
+       read (20 + offsets / 2) × *R* + 64 samples, which is short of the
+       guard rows.
+     - Minor
+     - The rule reads (20 + *h* + *G*) × *R* + 64 samples, as the tracking
+       chapter derives it.
+     - doc/interface.rst
+   * - RV-6
+     - The outcome of an offer that meets a full offer queue in the cycle of
+       a generation change, and of an offer and a close in one cycle, was
+       not stated.
+     - Minor
+     - A full queue refuses an offer even in a cycle in which its head is
+       taken. The refused offer is counted, and its channel waits only if its
+       generation is unchanged one cycle later. A queued offer of an old
+       generation keeps its entry and is ignored when taken. An offer and a
+       close in one cycle are both accepted and the close is taken first.
+     - Unit test ``sched_queue_corners``
+   * - RV-7
+     - The order among waiting channels of one client that started waiting
+       in the same cycle, and of a channel that waits again, was not stated.
+     - Minor
+     - The wait recorded first is served first. When a decision and an
+       overflow record waits in the same cycle, the decision's channel goes
+       first. A channel that stops waiting loses its place and waits again
+       at the back, and a generation change ends a wait.
+     - Unit test ``sched_queue_corners`` and the scheduler's ordering
+       assertions (no directed test of a tie)
