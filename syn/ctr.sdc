@@ -6,19 +6,32 @@ create_clock -name clk -period $clock_period [get_ports clk_i]
 
 # Clock at the neighbouring registers
 # Port delays are measured from the clock as it reaches the registers on the
-# other side of the port, which sit at the end of the same balanced tree, so
-# they refer to a virtual clock whose source latency is the tree's insertion
-# delay. Timed against the clock at the port instead, every input of a unit
-# laid out alone missed hold by the tree's latency and took hold buffers that
-# the whole chip does not need. The figure is the insertion delay of the DMA's
-# tree at the slow corner (130 to 151 ps). It serves both corners, as the
-# constraints hold one latency for all of them. Before the tree exists
-# the ideal clock carries the same figure, so that synthesis and placement
-# see ports and registers as the tree will.
+# other side of the port, which sit at the end of the same balanced tree as
+# the unit's own registers. The ports therefore refer to clk_ports, the clock
+# taken at the clock pin of one of the unit's own registers, whose latency is
+# the insertion delay of the unit's tree at every corner. A fixed latency
+# holds for one unit at one corner only. The 140 ps taken from the DMA's tree
+# lay 200 to 460 ps short of the window memory's tree at the slow corner
+# (339.8 to 600.3 ps), and the DMA's own tree is about 40% faster at the fast
+# corner, so the inputs of one and the outputs of the other took hold buffers
+# that the whole chip does not need. Until the tree is built both clocks
+# carry the DMA's insertion delay as ideal latency, so that synthesis and
+# placement see ports and registers about as the tree will.
 set tree_latency 140
-create_clock -name clk_ports -period $clock_period
 set_clock_latency $tree_latency [get_clocks clk]
-set_clock_latency -source $tree_latency [get_clocks clk_ports]
+if {[catch {all_registers -clock_pins -edge_triggered} reference_pins]} {
+  set reference_pins {}
+}
+if {[llength $reference_pins] > 0} {
+  create_generated_clock -name clk_ports -source [get_ports clk_i] -master_clock clk \
+    -divide_by 1 -add [lindex $reference_pins 0]
+  set_clock_latency $tree_latency [get_clocks clk_ports]
+} else {
+  # Take a virtual clock where the register pins are not yet known, as before
+  # synthesis maps the design
+  create_clock -name clk_ports -period $clock_period
+  set_clock_latency -source $tree_latency [get_clocks clk_ports]
+}
 set_clock_uncertainty 50 [get_clocks {clk clk_ports}]
 
 # Port budgets, separate for setup and hold
