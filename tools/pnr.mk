@@ -53,6 +53,8 @@ $(addprefix pnr-unit-,$(PNR_UNITS)): pnr-unit-%:
 $(addprefix pnr-synth-,$(PNR_UNITS)): pnr-synth-%:
 	@echo "pnr: synthesis of $* $(PNR_PARAMS_$*)"
 	@rm -rf $(PNR_ROOT)/$*/synth && mkdir -p $(PNR_ROOT)/$*/synth
+	@echo "$$(git log -1 --format=%h -- rtl)$$(git status --porcelain -- rtl | grep -q . && echo -modified)" \
+	  > $(PNR_ROOT)/$*/synth/rtl_commit.txt
 	$(call SYNTH_RUN,$*,$(PNR_ROOT)/$*/synth,$(PNR_PARAMS_$*)) \
 	  -stages $(PNR_ROOT)/$*/synth/stages -same_polarity 1 \
 	  -reference $(PNR_ROOT)/$*/synth/ref.v -fail_on_slack 0
