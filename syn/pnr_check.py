@@ -64,9 +64,27 @@ def read_equivalence(path):
     return int(match.group(1))
 
 
+def read_synthesis(root, unit):
+    """Synthesized cells, layout seconds and RTL commit of a unit"""
+    report = root / unit / "synth" / "report.txt"
+    if not report.is_file():
+        raise ReportError(f"missing synthesis report {report}")
+    match = re.search(r"^cells\s+(\d+)$", report.read_text(), re.MULTILINE)
+    if not match:
+        raise ReportError(f"{report}: no cell count")
+    figures = {"synth_cells": int(match.group(1))}
+    for name, path in (("layout_seconds", root / unit / "layout_seconds"),
+                       ("rtl_commit", root / unit / "synth" / "rtl_commit.txt")):
+        if not path.is_file():
+            raise ReportError(f"missing {path}")
+        figures[name] = path.read_text().strip()
+    return figures
+
+
 def check_unit(root, unit):
     results = root / unit / "reports" / "asap7" / unit / "base"
     figures = read_signoff(results / "signoff.rpt")
+    figures.update(read_synthesis(root, unit))
     equivalence = read_equivalence(root / unit / "eq" / "result.txt")
     netlist = root / unit / "results" / "asap7" / unit / "base" / "6_final.v"
     if not netlist.is_file():
@@ -102,9 +120,9 @@ def main():
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
 
-    print(f"{'unit':16} {'cells':>8} {'hold':>7} {'area um2':>10} {'macros':>6} "
+    print(f"{'unit':16} {'cells':>8} {'synth':>8} {'hold':>7} {'area um2':>10} {'macros':>6} "
           f"{'WC setup':>9} {'WC hold':>8} {'BC setup':>9} {'BC hold':>8} {'DRC':>5} "
-          f"{'equiv':>5}  result")
+          f"{'equiv':>5} {'layout s':>8} {'RTL':>10}  result")
     failed = 0
     for unit in args.units:
         try:
@@ -115,11 +133,12 @@ def main():
             continue
         result = "PASS" if not misses else "FAIL: " + ", ".join(misses)
         failed += bool(misses)
-        print(f"{unit:16} {figures['cells']:>8} {figures['hold_buffers']:>7} "
+        print(f"{unit:16} {figures['cells']:>8} {figures['synth_cells']:>8} {figures['hold_buffers']:>7} "
               f"{figures['area']:>10.1f} {figures['macros']:>6} "
               f"{figures[('WC', 'setup')]:>9.1f} {figures[('WC', 'hold')]:>8.1f} "
               f"{figures[('BC', 'setup')]:>9.1f} {figures[('BC', 'hold')]:>8.1f} "
-              f"{figures['drc']:>5} {equivalence:>5}  {result}")
+              f"{figures['drc']:>5} {equivalence:>5} {figures['layout_seconds']:>8} "
+              f"{figures['rtl_commit']:>10}  {result}")
     print(f"pnr: {len(args.units) - failed} of {len(args.units)} units pass")
     return 1 if failed else 0
 
