@@ -27,8 +27,8 @@ if {[llength $reference_pins] > 0} {
     -divide_by 1 -add [lindex $reference_pins 0]
   set_clock_latency $tree_latency [get_clocks clk_ports]
 } else {
-  # Take a virtual clock where the register pins are not yet known, as before
-  # synthesis maps the design
+  # Take a virtual clock with the same latency where a tool finds no register
+  # pins
   create_clock -name clk_ports -period $clock_period
   set_clock_latency -source $tree_latency [get_clocks clk_ports]
 }
