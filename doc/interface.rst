@@ -603,9 +603,12 @@ of range. ``PERIOD`` has one field of 32 bits.
        offsets are 10 to 64. Fewer than 10 offsets would leave the
        correlator no off-peak offset for its noise estimate.
    * - ``PERIOD``
-     - The value is 32,768 (``PERIOD_MIN``) to 28,125,000 (``PERIOD_MAX``,
-       1 s). A longer period would put the bursts of an acquisition job more
-       than 1 s apart, which restarts every collection.
+     - The value is 32,768 (``PERIOD_MIN``) to 28,124,000 (``PERIOD_MAX``).
+       An acquiring channel's windows are spaced by ``PERIOD`` stretched by
+       its centre frequency, up to 751 samples more at -40 kHz and 1.5 GHz,
+       and bursts of one job more than 1 s (28,125,000 samples) apart
+       restart the collection, so the limit keeps that spacing under 1 s for
+       every centre within ±40 kHz.
    * - ``ACQ``
      - Bursts are 1 to 4 with the ramp combine built and 1 without it,
        hypotheses are 1 to 17, peaks verified 0 to 4, and the reference

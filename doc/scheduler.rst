@@ -224,8 +224,9 @@ generation whose channel's job is collecting with its own capture open is
 written to the register of the collection's slot. The offer is decided when
 the close of that capture is taken, as if it had just been taken from the
 queue, after the close has updated the job. So a collection captures
-consecutive windows whenever the epoch check allows, and for *P* of up to
-1 s it never restarts.
+consecutive windows whenever the epoch check allows, and it never restarts,
+because ``PERIOD_MAX`` keeps the spacing of a channel's windows under 1 s for
+every centre frequency within ±40 kHz.
 
 .. list-table::
    :header-rows: 1
@@ -367,8 +368,9 @@ set up or check from the registers:
    buffers of its held sets, covers its collections and its jobs that wait
    for the engine or for verification).
 #. No capture of the client's collections is skipped, so a collection ends
-   after exactly *B* windows, and no collection restarts (*P* is at most
-   1 s when *B* > 1).
+   after exactly *B* windows, and no collection restarts (the window spacing
+   stays under 1 s when *B* > 1 and the centre frequency is within
+   ±40 kHz).
 #. The generations of the client's channels do not change, and no
    ``SLOT_QUOTA`` has been lowered below the slots its client holds.
 

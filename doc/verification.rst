@@ -652,7 +652,7 @@ to the design bit for bit:
 * the settling of a frequency step and a rate step within the periods of
   the tracking chapter's pole table, for its examples at the shortest
   period and at 281,250 samples and for pole 0 at ``PERIOD_MAX``
-  (28,125,000 samples), the longest period that ``PERIOD`` takes, with the
+  (28,124,000 samples), the longest period that ``PERIOD`` takes, with the
   gains of each computed by the placement formulas,
 * the settling test of an offered acquiring window on its snapshot start
   with ``OFFER_MARGIN``, after a cold start and after a result, at *R* = 64

@@ -171,7 +171,7 @@
 #define CTR_FORMAT_OFFSETS_MIN       10u
 #define CTR_FORMAT_OFFSETS_MAX       64u
 #define CTR_PERIOD_MIN               32768u
-#define CTR_PERIOD_MAX               28125000u
+#define CTR_PERIOD_MAX               28124000u
 #define CTR_ACQ_BURSTS_MAX           4u
 #define CTR_ACQ_HYPOTHESES_MAX       17u
 #define CTR_ACQ_VERIFY_MAX           4u

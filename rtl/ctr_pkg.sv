@@ -18,7 +18,7 @@ package ctr_pkg;
   localparam int unsigned TOA_W = TIME_W + TOA_FRAC_W;
   localparam int unsigned UPDATE_EPOCH = 4096;
   localparam int unsigned PERIOD_MIN = 32768;
-  localparam int unsigned PERIOD_MAX = 28_125_000;
+  localparam int unsigned PERIOD_MAX = 28_124_000;
 
   // Channelizer
   localparam int unsigned IN_W = 12;

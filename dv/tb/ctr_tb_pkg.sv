@@ -41,7 +41,7 @@ package ctr_tb_pkg;
   localparam int unsigned REG_OFFSETS_MIN = 10;
   localparam int unsigned REG_OFFSETS_MAX = 64;
   localparam int unsigned REG_PERIOD_MIN = 32_768;
-  localparam int unsigned REG_PERIOD_MAX = 28_125_000;
+  localparam int unsigned REG_PERIOD_MAX = 28_124_000;
   localparam int unsigned REG_BURSTS_MAX = 4;
   localparam int unsigned REG_HYPOTHESES_MAX = 17;
   localparam int unsigned REG_VERIFY_MAX = 4;

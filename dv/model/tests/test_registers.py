@@ -82,7 +82,7 @@ def test_period_ends_at_period_max():
     chip = model()
     window = regs.channel_reg(0, 7, regs.CH_PERIOD)
     assert chip.apb_write(0, window, regs.PERIOD_MAX, 0) is True
-    assert chip.shadow[7].period == 28_125_000
+    assert chip.shadow[7].period == 28_124_000
     for value in (regs.PERIOD_MAX + 1, (1 << 31) - 1, 0xFFFF_FFFF, regs.PERIOD_MIN - 1, 0):
         assert chip.apb_write(0, window, value, 0) is False, value
     assert chip.shadow[7].period == regs.PERIOD_MAX
