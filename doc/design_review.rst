@@ -567,8 +567,8 @@ RV-7 open.
        read (20 + offsets / 2) × *R* + 64 samples, which is short of the
        guard rows.
      - Minor
-     - The rule reads (20 + *h* + *G*) × *R* + 64 samples, as the tracking
-       chapter derives it.
+     - The rule reads (20 + *h* + *G*) × *R* + 96 samples, as the tracking
+       chapter derives it (the 32 samples of ``OFFER_MARGIN`` included).
      - doc/interface.rst
    * - RV-6
      - The outcome of an offer that meets a full offer queue in the cycle of
@@ -591,3 +591,87 @@ RV-7 open.
        at the back, and a generation change ends a wait.
      - Unit test ``sched_queue_corners`` and the scheduler's ordering
        assertions (no directed test of a tie)
+
+Review of the held continuations and the update budget
+------------------------------------------------------
+
+The held continuation offers, the offer queue corners, the waiting bound and
+the recounted update budget of the tracking bank changed the architecture
+again, so their specification was reviewed by a reviewer who had no part in
+them and read no RTL. The reviewer worked four-burst collections at
+*R* = 64 and 256 and at a 0.75 s period, every outcome of a held offer, the
+waiting bound and the update budget through the text. Those held, apart from
+the findings below. The reviewer ran no test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 22 8 34 30
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RV2-1
+     - At ``PERIOD`` = 28,125,000 with a centre frequency of -40 kHz at
+       1.6 GHz, an acquiring channel's windows are 28,125,703 samples
+       apart, more than the 1 s after which a collection restarts. Every
+       burst after the first restarts the collection, which never finishes
+       and keeps its slot and buffers. Any centre below about -57 Hz does
+       this at that period.
+     - Serious
+     - ``PERIOD_MAX`` is 28,124,000, so the spacing stays under 1 s for every
+       centre within ±40 kHz and every carrier from 1.5 GHz.
+     - ``regs_limits`` (both edges of the new limit). No test runs a
+       collection at ``PERIOD_MAX``.
+   * - RV2-2
+     - Both chapters said that ``OFFER_MARGIN`` alone covers the scheduler's
+       decision, but a queued offer may take 568 cycles. A held continuation
+       at *R* = 128, 10 offsets and ``PERIOD`` = 48,000 reaches the epoch
+       check after its snapshot's epoch, so the job captures every other
+       window.
+     - Minor
+     - The claim rests on the update budget's margins of 14,778 and 1,440
+       cycles. The scheduler chapter states the period at which consecutive
+       captures hold, (356 + 2 *G*) × *R* + 302 samples.
+     - doc/scheduler.rst, doc/tracking.rst
+   * - RV2-3
+     - Condition 1 of the waiting bound assumed that windows are ``PERIOD``
+       apart, but a positive centre frequency shortens the spacing by up to
+       ``PERIOD`` × 40 kHz / 1.5 GHz + 1 samples. At *R* = 256, 64 offsets
+       and ``PERIOD`` exactly on the bound, every other window cannot settle
+       and the bound is exceeded.
+     - Minor
+     - The condition is stated on the window spacing, and ``PERIOD`` must
+       exceed the bound by the shortening.
+     - doc/scheduler.rst
+   * - RV2-4
+     - The chapter said a second offer of a held collection arrives when
+       ``PERIOD`` is below the snapshot's span, but in the whole design the
+       next offer follows the result of the held offer's own window, after
+       its snapshot has closed, so a test cannot reach it.
+     - Minor
+     - The chapter says that the case does not arise in the whole design.
+     - doc/scheduler.rst
+   * - RV2-5
+     - A read of ``OFFER_SKIPS`` 576 cycles after the last offer could miss
+       the skip of a held offer, which is decided up to 4,803 cycles after
+       its capture's ``close_time``.
+     - Minor
+     - The read rule also waits 4,805 cycles after the ``close_time`` of
+       every open capture.
+     - doc/scheduler.rst
+   * - RV2-6
+     - The scheduler chapter quoted the bank's close and offer bounds as
+       4,672 and 14,761 cycles where the tracking chapter gives 4,655 and
+       14,778, and pointed a held offer to the wrong section.
+     - Minor
+     - The scheduler keeps its rounded bounds and names the tracking
+       chapter's figures, and the reference is fixed.
+     - doc/scheduler.rst
+   * - RV2-7
+     - The RV-5 row gave the cold-start rule as (20 + *h* + *G*) × *R* +
+       64 samples.
+     - Minor
+     - The row reads + 96, as the interface and tracking chapters do.
+     - This table

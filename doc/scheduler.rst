@@ -72,7 +72,7 @@ An offer and a close can arrive in the same cycle. Both are accepted, and
 the close is taken first. An offer of the closing capture's channel that
 reaches the head of the queue later therefore finds the capture closed and
 is decided at once. If the offer is being decided when the close arrives,
-the close waits, and the offer is held as described in `Snapshot capture`_
+the close waits, and the offer is held as described in `Held continuations`_
 and decided when the close is taken. Either way the same window is
 captured.
 
@@ -205,12 +205,14 @@ least ``OFFER_MARGIN`` samples (512 cycles) after the epoch of the bank's
 own update, and the offer leaves the bank with that update. The offer
 therefore reaches the scheduler at least 14,761 cycles before *E* after a
 result and at least 1,440 cycles before *E* after an enable (see the
-tracking bank's "Update timing"). An offer that is not held is decided
-within 568 cycles of its arrival (see `Skipped offers`_), so for such an
-offer the check can fire only when the bank's update was late itself, or
-for a window that the bank opened after ``MAX_PASSES`` windows that could
-not settle. For a held offer it fires when the capture that held it closes
-too late, which condition 1 of the `Waiting bound`_ rules out.
+tracking bank's "Update timing", whose bound of 14,778 cycles this rounds
+down). An offer that is not held is decided within 568 cycles of its
+arrival (see `Skipped offers`_). That is more than ``OFFER_MARGIN`` alone but
+well inside both margins, so for such an offer the check can fire only when
+the bank's update was late itself, or for a window that the bank opened
+after ``MAX_PASSES`` windows that could not settle. For a held offer it
+fires when the capture that held it closes too late, which the second term
+of condition 1 of the `Waiting bound`_ rules out.
 
 Held continuations
 ------------------
@@ -226,7 +228,12 @@ the close of that capture is taken, as if it had just been taken from the
 queue, after the close has updated the job. So a collection captures
 consecutive windows whenever the epoch check allows, and it never restarts,
 because ``PERIOD_MAX`` keeps the spacing of a channel's windows under 1 s for
-every centre frequency within ±40 kHz.
+every centre frequency within ±40 kHz. The epoch check allows it when the
+window spacing is at least (356 + 2\ *G*) × *R* + 302 samples, the second
+term of condition 1 of the `Waiting bound`_, which matters only with fewer
+than 64 offsets. Below it a held continuation reaches the check after its
+snapshot's epoch, its capture is skipped and counted, and the job captures
+every other window.
 
 .. list-table::
    :header-rows: 1
@@ -244,9 +251,9 @@ every centre frequency within ±40 kHz.
      - Ignored, because its generation is old
 
 A held offer waits for the close only. The close reaches the scheduler
-within 4,672 cycles of the frame of its ``close_time`` (the bound of the
-tracking bank's "Update timing", which holds for the snapshot stream as
-well). It then waits for at most one offer in progress and for the closes
+within 4,672 cycles of the frame of its ``close_time`` (the tracking bank's
+"Update timing" bounds it by 4,655 cycles, and the bound holds for the
+snapshot stream as well). It then waits for at most one offer in progress and for the closes
 ahead of it. An offer takes at most 19 cycles when the pool answers at
 once. A close with a held offer takes 14 cycles and sends its NCO update in
 the 13th, and a close without one takes 2. The update of a held
@@ -254,9 +261,11 @@ continuation is therefore sent within 4,672 + 19 + 8 × 14 = 4,803 cycles
 (301 samples) of its capture's ``close_time``, unless the pool delays a
 reservation or a release.
 
-If a second offer of the same collection arrives while one is held, which
-happens only when ``PERIOD`` is below the snapshot's span, the held offer is
-skipped and counted and the newer one is held in its place. The register of
+A second offer of the same collection does not arrive while one is held in
+the whole design, because the bank offers a channel's next window only after
+the result of the held offer's own window, long after that snapshot has
+closed. If one arrives, the held offer is skipped and counted and the newer
+one is held in its place. The register of
 a slot is empty whenever the slot is free, because an offer is held only
 while the slot's capture is open and is decided at that capture's close.
 
@@ -329,9 +338,12 @@ close goes first and takes 2 cycles, or 14 when it releases a held offer.
 An offer that is not held is therefore decided within 24 × 19 + 8 × 14 =
 568 cycles of its arrival, and its skip is counted by 570 cycles, unless a
 generation changes meanwhile (an aborted snapshot closes early, and freeing
-an older collection waits for the buffer release). A read of
-``OFFER_SKIPS`` 576 or more cycles after the last offer and after the close
-of every open capture shows every skip.
+an older collection waits for the buffer release). A held offer is decided
+when its capture's close is taken, up to 4,803 cycles after the capture's
+``close_time``, and its skip is counted 2 cycles later. A read of
+``OFFER_SKIPS`` shows every skip when it comes 576 or more cycles after the
+last offer and 4,805 or more cycles after the ``close_time`` of every
+capture that was open, whichever is later.
 
 Waiting bound
 -------------
@@ -347,12 +359,15 @@ set up or check from the registers:
 #. Every acquiring channel of the client has a ``PERIOD`` of at most *P*
    and offers each window at most *P* samples before the window starts (the
    tracking bank offers a window when the one before it has closed, and the
-   first one when the channel is enabled). Each of these channels has a
-   ``PERIOD`` of at least
+   first one when the channel is enabled). Each of these channels spaces
+   its windows by at least
 
       max((``offsets`` + 292 + *G*) × *R* + 4,128, (356 + 2\ *G*) × *R* + 302)
 
-   samples, with its own ``offsets``, *R* and *G*. The first term lets the
+   samples, with its own ``offsets``, *R* and *G*. The spacing is
+   ``PERIOD`` shortened by a positive centre frequency, by at most
+   ``PERIOD`` × 40 kHz / 1.5 GHz + 1 samples (4 samples at 100,000), so
+   ``PERIOD`` must exceed the bound by that much. The first term lets the
    bank offer every window. A window's ``close_time`` is at most
    (``offsets`` + 272) × *R* samples after its start (the stamp of its last
    sample plus the filter delay of 17 *R* + 1), and the next snapshot must

@@ -579,9 +579,11 @@ while its grid is still more than 255 periods behind.
 Because an offered window passes the test on its snapshot start, the
 snapshot's own update epoch, 20 *R* before the snapshot start, is at least
 ``OFFER_MARGIN`` samples (512 cycles) after *E*. The offer leaves the bank in
-the same cycle as the channel's NCO update, so whenever that update is in
-time the scheduler has at least 512 cycles to decide the offer and send the
-snapshot's update.
+the same cycle as the channel's NCO update. The scheduler's time to decide
+the offer and send the snapshot's update rests on the margins of "Update
+timing" below, not on ``OFFER_MARGIN`` alone, and a continuation that the
+scheduler holds until its previous capture closes is bounded by the
+scheduler's own period condition.
 
 The window descriptor has ``slot`` = ``channel`` = ``buffer`` = *c*,
 ``client`` = ``chan_owner_i[c]``, ``generation`` = the new generation,
@@ -926,8 +928,7 @@ snapshot of an offered window therefore starts at least ``EPOCH`` +
 ``OFFER_MARGIN`` + settle(*R*) input samples after the ``close_time`` of the
 result that opened it, and the offer reaches the scheduler at least
 14,266 + 512 = 14,778 cycles before the snapshot's epoch. That is well over
-the scheduler's own decision time for a queued offer. The 512 cycles of
-``OFFER_MARGIN`` alone cover that decision whenever the channel's update is in
-time. After a start the update leaves at least 58 samples (928 cycles) before
-*E* (see "Enable and disable"), so the offer of the first windows reaches the
+the scheduler's own decision time for a queued offer (568 cycles). After a
+start the update leaves at least 58 samples (928 cycles) before *E* (see
+"Enable and disable"), so the offer of the first windows reaches the
 scheduler at least 928 + 512 = 1,440 cycles before the snapshot's epoch.
