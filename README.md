@@ -46,7 +46,9 @@ a 64-bit AXI4 write master.
   centred on the peak row, so a peak on the first or last row hands off.
 - Scheduler for acquisition slots, snapshot captures and jobs, weighted
   deficit round robin of the engine, generation checks on every job and
-  hand-off.
+  hand-off. A multi-burst collection holds its next offer until the open
+  capture closes, so it captures consecutive windows, and each client's
+  skipped offers are counted in ``OFFER_SKIPS``.
 - Measurement DMA with 24-record queues per client, per-client write IDs,
   drop counting that never stalls tracking, bus-error stop of one ring and a
   draining disable.
@@ -82,50 +84,54 @@ formatting of every RTL file with the flags in `rtl/format.flags`), `make
 elab` (whole-design read for latches, loops, undriven and multiply driven
 nets on both builds), the reference model self-tests and `make formal` (the
 proofs in `dv/formal/`) side by side. It then runs `make test-sim` (every
-unit and top-level simulation in `dv/tests/unit.txt` and
+unit test of `dv/tests/unit.txt` on its builds, and the top-level CI set of
 `dv/tests/tests.txt`, with assertions on, directed and random on fixed
 seeds) beside `make mutant-proofs` (the equivalence proofs in
-`dv/mutants/equivalent/`), then `make coverage` and `make mutants` (each
-deliberate test fault of `dv/mutants/mutants.tsv` applied to a copy and run
-against its test). Tests listed in `dv/tests/known_failures.txt` are
-reported but do not fail the run. The runners start the longest tests
-first, from the times recorded in `dv/tests/durations.txt` (`make test-sim
-RECORD=1` records them).
+`dv/mutants/equivalent/`) and the coverage builds, then `make coverage` and
+`make mutants` (each deliberate test fault of `dv/mutants/mutants.tsv`
+applied to a copy and run against its test). Each stage prints the wall and
+CPU time of its steps.
+
+The CI set is the lines of `dv/tests/tests.txt` marked `set=ci`, on every
+build of the line or on the one named after the colon. It keeps at least one
+test of each feature, error case, reset case and corner case of the
+requirements; `doc/verification.rst` gives the set, the case each test
+covers and the reason for its build. `make regress` runs every line of
+`dv/tests/tests.txt` on every build. Tests listed in
+`dv/tests/known_failures.txt` are printed as known failures with their reason
+and do not fail the run, a time-out of such a test does, and a listed test
+that passes is named in the summary. The runners start the longest tests
+first, from the times in `dv/tests/durations.txt`. A single test runs with
+`make test-sim ONLY=name` (CI set) or `make regress ONLY=name`.
 
 The concurrent form of every proved property (`dv/formal/*_props.sv`, bound
 by `*_bind.sv`) also runs in the simulations: the top-level tests compile
 `dv/tests/top.f`, which names them, and the correlator, DMA and window unit
-tests add their checker's list (`dv/formal/*_check.f`). All top-level tests
-of a build compile to one image, which the test runner compiles once and
-shares between its workers. Each worker keeps a simulator cache of its own
-in `build/sim-cache` (up to about 1 GB per image and worker; the reason is
-in `tools/README.rst`).
+tests add their checker's list (`dv/formal/*_check.f`). Every top-level test
+also checks that no tracking NCO update reaches the channelizer after its
+epoch. All top-level tests of a build compile to one image. Each worker
+keeps a simulator cache of its own in `build/sim-cache` (the reason is in
+`tools/README.rst`).
 
 `make coverage` measures line and branch coverage with Verilator and fails
 below 90% of either in any file not listed in `dv/coverage/known_misses.txt`,
-and on any cover point of `dv/coverage/cover_points.txt` that is not hit. In
-CI it runs every unit test and the short directed top-level tests
-(`COVERAGE_TOP` in the Makefile). The model cases are left out, because
-Verilator runs the top level at about 1,500 to 2,000 cycles a second with
-coverage, so one model case costs it 20 to 30 minutes of CPU; they run in the
-simulator in `make test-sim`. `make coverage COVERAGE_TOP=.` runs every
-top-level test. Exclusions and their reasons are in
+and on any cover point of `dv/coverage/cover_points.txt` that is not hit. It
+runs every unit test and the short directed top-level tests (`COVERAGE_TOP`
+in the Makefile), because Verilator runs the top level at about 1,500 to
+2,000 cycles a second with coverage. Exclusions and their reasons are in
 `dv/coverage/exclusions.txt`.
-
-Each deliberate fault of `make mutants` stops at its first failed check. Each
-proof of `make mutant-proofs` is cut to the mutated module or cone and fails
-if it has not ended after 20 minutes.
 
 Python 3 with NumPy, SciPy and pytest, Verilator, slang, Verible, Yosys and
 SymbiYosys are needed; `.ci/run` installs the Python packages, and Verible
-where it is missing. A single test runs with `make test-sim ONLY=name`. The
-top-level tools are described in `tools/README.rst`.
+where it is missing. The team's own tools are described in
+`tools/README.rst`.
 
-Other targets, outside CI: `make accuracy` (T2), `make detection` (T1),
-`make fairness` (T3 on the scheduler), `make load` and `make load-verilator`
-(T3 and T4 on the whole design), `make synth` and `make synth-units`, `make
-pnr` (layout of each unit, `make pnr UNIT=ctr_dma` for one) and `make
-gate-sim` (the top-level testbench on the synthesized netlist).
+Other targets, outside CI: `make regress`, `make accuracy` (T2), `make
+detection` (T1), `make fairness` (T3 on the scheduler), `make load` and
+`make load-verilator` (T3 and T4 on the whole design), `make synth` and
+`make synth-units`, `make pnr` (layout of every unit, `make pnr
+UNIT=ctr_dma` for one) and `make gate-sim` (the top-level testbench on the
+synthesized netlist).
 
 ## Measured results
 
@@ -135,128 +141,92 @@ the customer's.
 | Target | Figure | Measured by |
 |---|---|---|
 | T1: Pd 0.9 at 1e-3 false alarms per map, four bursts combined at rates up to ±400 Hz/s, within 0.5 dB of the floating-point model | Met on the fixed-point model with the guard rows of every R and a grid offset per snapshot: 40.44 dB-Hz against 40.40 dB-Hz, +0.04 dB (R = 256, 17 hypotheses, grid offsets uniform in 0 to R - 1, 400 noise maps for the threshold, 200 signal trials at each of 15 C/N0 points, paired draws) | `make detection` |
-| T2: per-burst Doppler and timing RMS within 1.25 times the floating-point model's, 40 to 55 dB-Hz | Met on the fixed-point model: ratios 0.999 to 1.001 for timing and Doppler at 40, 45, 50 and 55 dB-Hz, 200 bursts each. Doppler RMS 288, 179, 94.8 and 48.8 Hz, which is 1.04, 1.15, 1.08 and 0.99 times the Cramér-Rao bound (3,515 Hz, 12.7 times the bound, at 40 dB-Hz with the earlier lag-1 estimator). Timing RMS 4.6, 3.2, 1.2 and 1.2 times its bound | `make accuracy` |
-| T3: each client's engine share within 5% of its weight over every 100 ms, no tracking window missed | Met on the scheduler RTL with behavioural engine, correlator and tracking models, one 100 ms window per weight set at R = 64: worst share error 0.04% (1:1:1:1), 0.22% (1:2:3:4), 0.13% (1:8:8:8) in the default build and 0.09%, 0.09%, 0.49% in the reduced build; the worst tracking window finished 51,220 cycles after its close, against a 65,536-cycle epoch (run before the latest scheduler, tracking and acquisition changes, and not repeated). Not measured on the whole design over 100 ms (see known issues). | `make fairness` |
-| T4: four-burst, 17-hypothesis combine within 20 ms of the last burst | Job time 36,096 cycles (80.2 µs) at R = 64 from the engine's formula, asserted on every four-burst 17-hypothesis job of the engine's unit test. Not measured on the whole design under load (see known issues). | `make test` (`acq_engine`) |
+| T2: per-burst Doppler and timing RMS within 1.25 times the floating-point model's, 40 to 55 dB-Hz | Met on the fixed-point model: ratios 0.999 to 1.001 for timing and Doppler at 40, 45, 50 and 55 dB-Hz, 200 bursts each. Doppler RMS 288, 179, 94.8 and 48.8 Hz, which is 1.04, 1.15, 1.08 and 0.99 times the Cramér-Rao bound. Timing RMS 4.6, 3.2, 1.2 and 1.2 times its bound | `make accuracy` |
+| T3: each client's engine share within 5% of its weight over every 100 ms, no tracking window missed | Met on the whole design: 24 tracking channels, four clients saturating the engine with four-burst, 17-hypothesis searches at R = 64, 125 ms after the warm-up (samples 316,755 to 3,832,380), engine 99.98% busy. Worst share error of any client over the 26 windows of 100 ms in 1 ms steps: 0.24% at 1:1:1:1, 0.56% at 1:2:3:4. No tracking window short, no sequence gap, no drop. Run on commit `ed499ff`, before the held continuations. On the scheduler with behavioural models: 0.04% (1:1:1:1, one of two windows), 0.22% and 0.67% (1:2:3:4, both windows), 0.13% (1:8:8:8, one of two windows), default build; the worst tracking window finished 51,222 cycles after its close, against a 65,536-cycle epoch | `make load LOAD_WINDOWS=1 LOAD_WINDOW_SAMPLES=3515625`, `make fairness` |
+| T4: four-burst, 17-hypothesis combine within 20 ms of the last burst | Met on the whole design under the same load: 23 jobs, worst 0.426 ms at 1:1:1:1 (mean 0.322 ms) and 0.930 ms at 1:2:3:4 (mean 0.423, median 0.370, 90th percentile 0.824 ms). Job time 36,096 cycles (80.2 µs) at R = 64 from the engine's formula, asserted on every four-burst job of the engine's unit test | `make load`, `make test` (`acq_engine`) |
 
 The fixed-point model's bit-exact agreement with the RTL is shown by the
-model cases of `make test` (records compared word for word) and, for the
-acquisition engine, by every map cell, combined cell and peak list of the
-`acq_engine` unit tests.
+model cases (records compared word for word) and, for the acquisition
+engine, by every map cell, combined cell and peak list of the `acq_engine`
+unit tests.
 
 ### Timing
 
-Netlist timing at the ASAP7 slow corner, 2,222 ps, before placement. Every
-unit that was reworked meets the clock alone: tracking bank +65.5 ps
-(+139.8 ps with the multiplier below), correlator +228.2 ps, scheduler
-+100.2 ps, acquisition engine +27.4 ps (`make synth-ctr_track`, `make
-synth-ctr_correlator`, `make synth-ctr_scheduler`, `make
-synth-ctr_acq_engine`).
+Netlist timing at the ASAP7 slow corner, 2,222 ps, before placement. `make
+synth` synthesizes the whole default design flat. Steps of modules whose
+text, settings and port times are unchanged are taken from
+`build/synth-cache`. Keeping the units and building them alone
+(`SYNTH_KEEP`) was tried and timed worse (-146.4 ps, with failing paths
+across unit ports), and it did not stop unedited units from moving, so it is
+not used.
 
-The whole default design (`make synth`, this tree) has 934,160 cells,
-313,952 µm² and 471 RAM macros, with a worst setup slack of -222.8 ps
-(+57.9 ps with the synthesis tool's layout estimate) and 8 failing end
-points: the scheduler's snapshot epoch subtraction in the capture step
-(`u_scheduler.u_capture.step_q` to `epoch_q[23:20]` and its borrow, -222.8
-to -58.8 ps) and the channelizer's CIC gain multiplier (`n1_gain_q` to the
-multiplier's first digit products, -10.0 to -0.7 ps). Every other unit meets
-the clock in the whole design: acquisition engine +89.7 ps, correlator
-+98.1 ps, tracking bank +185.6 ps, DMA +131.3 ps, registers +33.2 ps, sample
-ingest +82.3 ps, window capture +305.5 ps, window memory +717.5 ps. At the
-start of the latest changes the whole design was at -72.6 ps, with the worst paths
-in the sample ingest, the tracking bank's multipliers and the registers.
+| Tree | Worst slack | Failing end points | Cells | Area (µm²) | Macros |
+|---|---|---|---|---|---|
+| Before this round of timing changes | -148.3 ps | 5 | 1,522,728 | 386,387 | 471 |
+| With the multiplier, channelizer and scheduler timing changes | -84.2 ps | 38 | 1,521,344 | 386,486 | 471 |
 
-Two effects make the whole design miss where the units meet. Synthesis of
-the flattened design builds plain adds of 20 to 48 bits as ripple chains, and
-it had merged the multiplier's carry-select pairs into one such chain across
-a 26-bit row (the same tracking cone timed +262 ps alone and -40.9 ps in the
-whole design). The multiplier now adds its rows and tree fields in
-parallel-prefix networks, and the tracking bank registers its digit
-products. The result also depends on the order in which synthesis meets the
-gates: cones that were not edited moved by up to 380 ps between three whole
-runs made during the latest changes (`u_ingest.accepted_q[47]` from `s_axis_tvalid_i`:
--72.6, +85.8 and -295.5 ps), so a path with less than about 10% of the
-period in hand is not safe. The accepted-sample counter now counts in a
-16-bit and a 32-bit part, so the stream handshake only enables its adds. No
-path that crosses a unit boundary came within 228 ps of failing in these
-runs.
+The worst paths after the changes are in three units: the tracking bank's
+Doppler multiplier tree (`u_track.u_update.u_mult_doppler.tree_q[1][0][36]`
+to `tree_q[2][0][60..62]`, -84.2 to -12.5 ps), where synthesis rebuilt the
+written-out prefix add as a chain of about 17 AND-OR cells; the DMA's
+`m_axi_bvalid_i` input to the read address pins of the four queue macros
+(-82.6 ps, 740 ps of input delay and one adder cell driving four macro
+pins); and the register block's `ring_size_q` to `ring_threshold_q` of the
+client pages (-19.3 ps at 31 end points). The scheduler's snapshot epoch
+subtraction and the channelizer's CIC gain multiplier, which failed before,
+now meet the clock (+115.0 ps and +124.6 ps). Unedited cones move by 50 to
+150 ps between whole runs. Units alone: scheduler +205.7 ps (`make
+synth-ctr_scheduler`), tracking bank +92.5 ps (`make synth-ctr_track`).
 
 ### Layout
 
 `make pnr` lays out each unit of the design alone under the stock
 OpenROAD-flow-scripts on ASAP7, from one flow configuration
-(`syn/pnr/config.mk`) and one SDC (`syn/ctr.sdc`), with the unit as a make
-variable (`make pnr UNIT=ctr_dma`). Each unit is synthesized again with its
-register polarity kept, placed, given a clock tree, routed, and timed after
-extraction at the slow (WC) and fast (BC) corners against one 2,222 ps clock.
-The routed netlist is then proven equal to the unit's RTL by the equivalence
-checker in two steps: the netlist that the layout read against the RTL, then
-the routed netlist against that netlist, register by register.
-`syn/pnr_check.py` reads the figures and fails a unit on an unrouted net, a
-router violation, a negative setup or hold slack at either corner, a failed
-or missing equivalence result, or a report line it cannot read. The tools
-and their versions are in `tools/README.rst`.
+(`syn/pnr/config.mk`) and one SDC (`syn/ctr.sdc`). Each unit is
+synthesized again with its register polarity kept, placed, given a clock
+tree, routed, and timed after extraction at the slow (WC) and fast (BC)
+corners against one 2,222 ps clock. The unit's ports are timed against a
+clock generated at one of its own registers, so that after the clock tree
+they see the unit's own insertion delay at each corner, as the neighbouring
+units' registers would. The routed netlist is then proven equal to the
+unit's RTL by the equivalence checker. `syn/pnr_check.py` fails a unit on an
+unrouted net, a router violation, a negative setup or hold slack at either
+corner, a failed or missing equivalence result, or a report line it cannot
+read.
 
-Every unit is laid out whole except the acquisition engine (166,370 cells
-and 372 register files whole), which is laid out in the reduced build,
-`COMBINE_EN=0`, and proven equal to its RTL in that build. The whole
-acquisition engine has not been laid out, for lack of time.
-The other units have no parameter that sets their size (channel and slot
-counts are package constants).
+Five units were laid out on the RTL of this tree, four of them side by side
+on 3 cores each and the scheduler alone on 2 cores (`ctr_regs` before its
+`PERIOD_MAX` constant was lowered by 1,000):
 
-| Unit | Build | Cells | Area (µm²) | Macros | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Router violations | Equivalence | Measured by |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| `ctr_dma` | default | 12,115 | 2,570 | 4 | +287.3 | +56.8 | +842.9 | +4.5 | 0 | proved | `make pnr UNIT=ctr_dma` |
-| `ctr_wmem` | default | 13,148 | 49,184 | 71 | +345.1 | +13.4 | +887.2 | +10.8 | 0 | proved | `make pnr UNIT=ctr_wmem` |
-| `ctr_regs` | default | 134,827 | 17,803 | 0 | +107.7 | +54.0 | +631.4 | +2.1 | 0 | proved | `make pnr UNIT=ctr_regs` |
-| `ctr_wcapture` | default | 140,786 | 18,630 | 0 | +210.7 | +59.7 | +621.8 | +4.6 | 0 | proved | `make pnr UNIT=ctr_wcapture` |
-| `ctr_scheduler` | default | 117,458 | 17,408 | 11 | +155.2 | +56.6 | +581.8 | +1.7 | 0 | proved | `make pnr UNIT=ctr_scheduler` |
-| `ctr_acq_engine` | `COMBINE_EN=0` | 81,412 | 17,924 | 28 | +277.4 | +66.3 | +1,078.7 | +12.1 | 0 | proved | `make pnr UNIT=ctr_acq_engine` |
-| `ctr_correlator` | default | 222,947 | 28,035 | 0 | +485.3 | +86.2 | +924.6 | +14.6 | 0 | proved | `make pnr UNIT=ctr_correlator` |
-| `ctr_channelizer` | default | 319,916 | 43,758 | 4 | +298.4 | +74.2 | +1,021.1 | +4.6 | 0 | proved | `make pnr UNIT=ctr_channelizer` |
-| `ctr_track` | default | 649,415 | 80,037 | 9 | +136.1 | +56.7 | +609.0 | +8.5 | 0 | proved | `make pnr UNIT=ctr_track` |
+| Unit | Cells after layout | Synthesized | Hold buffers | Area (µm²) | Macros | WC setup / hold (ps) | BC setup / hold (ps) | Router violations | Equivalence | Measured by |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `ctr_dma` | 11,139 | 5,841 | 3,633 | 2,481 | 4 | +170.4 / +43.6 | +885.6 / +16.7 | 0 | proved | `make pnr UNIT=ctr_dma` |
+| `ctr_wmem` | 12,418 | 4,704 | 2,089 | 49,050 | 71 | +531.1 / +26.0 | +896.6 / +18.7 | 0 | proved | `make pnr UNIT=ctr_wmem` |
+| `ctr_regs` | 126,644 | 72,681 | 32,985 | 16,884 | 0 | +270.8 / +35.8 | +664.8 / +8.9 | 0 | proved | `make pnr UNIT=ctr_regs` |
+| `ctr_wcapture` | 142,428 | 86,777 | 46,751 | 18,494 | 0 | +474.0 / +30.1 | +720.9 / +15.1 | 0 | proved | `make pnr UNIT=ctr_wcapture` |
+| `ctr_scheduler` | 134,653 | 79,305 | 39,171 | 20,178 | 11 | +363.1 / +43.9 | +672.6 / +10.2 | 0 | proved | `make pnr UNIT=ctr_scheduler` |
 
-Cells are counted after layout, without fillers, taps and decaps, so they
-include the clock tree and the hold buffers. Most of the growth over the
-synthesized netlist is hold buffers (the correlator grew from 130,706 cells
-to 222,947, the channelizer from 175,477 to 319,916 and the tracking bank
-from 292,087 to 649,415). The area is that of all cells and macros.
+Cells are counted after layout without fillers, taps and decaps. The port
+constraint cut the hold buffers at the ports (1,644 in `ctr_regs` and 97 in
+`ctr_wcapture` start at a port), but most hold buffers pad paths between
+registers of a unit: a register that keeps its value through its own enable
+multiplexer has about 80 ps from its clock at the fast corner, against a
+hold time of 14.4 ps, the 50 ps clock uncertainty and the 20 ps margin of the
+repair. Tie cells for the reset pins and port buffers add the rest, so the
+layouts are 1.6 to 2.6 times their synthesized cell counts.
 
-The correlator, the channelizer and the tracking bank ran with the committed
-settings, with `make pnr-unit-UNIT PNR_CORES=3 SYNTH_THREADS=3`. The
-correlator and the channelizer took 9.7 and 11.2 minutes of layout on 3
-cores while the machine carried a load of about 30 on 8 cores. The tracking
-bank's layout stopped after 15 minutes, when the disk filled as its global
-route was written, and went on with `make pnr-resume-ctr_track
-PNR_CORES=3`, which redid the global route and finished in 9 minutes. Its
-equivalence then ran with `make pnr-eq-ctr_track PNR_CORES=3`.
+The other four units (`ctr_channelizer`, `ctr_correlator`, `ctr_track` and
+`ctr_acq_engine` whole in the default build) were started on this tree but
+did not finish in the session. Their last complete layouts are of an older
+tree, with the acquisition engine in the reduced build only, and met every
+check then.
 
-Of the earlier rows only `ctr_acq_engine` (redone from its placement) ran
-with all the committed layout settings. The others ran at a
-hold margin of 5 ps (now 20 ps), `ctr_wmem` and `ctr_regs` ran without the
-hold repair after the clock tree, the DMA's pin-edge block started at the pin
-ends (now 8 nm past them), and the scheduler's detailed routing, stopped by
-mistake, was redone from its global route. The equivalence step of every row
-was run again with the committed two-step check (`make pnr-eq-UNIT
-PNR_CORES=3`) on the layouts in the table.
-
-The synthesized whole design (`make synth`, 882,593 cells, 471 macros) passes
-`regs_reset` in the simulator from unknown values, with the ASAP7 cell
-models and the testbench's own RAM macro models (`make gate-sim`, 63 s).
-After the first reset every control output (`s_axis_tready_o`, `pready_o`,
-`pslverr_o`, the AXI valids and `bready`, both interrupts) stayed known in
-every cycle. A netlist with `irq_mgmt_o` cut from its driver failed the same
-run, so the check does fire. The warm tracking case (`make gate-sim
-GATE_TESTS= GATE_CASES=track_warm`) was stopped after 35 minutes on the
-loaded machine (6.5 minutes of processor time) before its first progress
-line at 16,384 of 185,883 samples, so it was not run to the end.
-
-The layouts were made from the RTL as it stood before the latest changes
-to the tracking bank, the correlator, the scheduler, the registers and the
-acquisition engine, because the flow was built beside those changes. `make
-pnr` has not been rerun on this tree, and `make pnr` over all units has not
-run in one call: each unit ran on its own, then `make pnr-check` over all of
-them.
+The synthesized whole design passed `regs_reset` in the simulator from
+unknown values on an earlier netlist, with every control output known after
+the first reset (`make gate-sim`). On this tree's netlist of 1,522,728 cells
+the record-writing test `irq_threshold` (485,734 cycles) was stopped at
+40,000 cycles after 47 minutes, with no unknown control output up to there;
+it would have needed about ten hours.
 
 ### Proofs, coverage and deliberate faults
 
@@ -268,133 +238,129 @@ proved to depth 12, and the buffer pool's quota and no-double-grant checks to
 depth 14. Their concurrent twins run in every top-level simulation and in
 the correlator, DMA and window unit tests.
 
-Coverage (`make coverage`, in CI, over every unit test and the short
-directed top-level tests on both builds): the clean-clone run of this tree
-gave 99.2% of lines and 98.4% of branches of the RTL. Four misses are listed
-with their reasons in `dv/coverage/known_misses.txt`: `ctr_top.sv` (85.7% of
-lines, 76.5% of branches) and `ctr_sched_reserve.sv` (85.4% of branches)
-below the floor on their own, and the cover points `TrackingWaitsBehindVerify`
-and `OfferQueueOverflow` not hit. Every other file is at 90% or more.
+Coverage (`make coverage`, in CI, on the clean-clone run below): every RTL
+file reaches 90% of lines and branches but `ctr_top.sv` and
+`ctr_sched_reserve.sv`, and every cover point of the test plan is hit but
+`TrackingWaitsBehindVerify`. These three are listed with their reasons in
+`dv/coverage/known_misses.txt`, and the step passed. The cover point
+`OfferQueueOverflow` is hit by the scheduler unit test `sched_offer_skips`
+under Verilator. `make coverage COVERAGE_TOP=.` over every top-level test
+was not run: from the tests' cycle counts it needs about 30 to 55 CPU hours
+under Verilator. A narrowed run with the directed top-level tests on both
+builds gave `ctr_top.sv` 85.7% of lines and 76.5% of branches and
+`ctr_sched_reserve.sv` 91.2% and 85.4%; each missed line of both is
+analysed in `dv/coverage/known_misses.txt`.
 
 Deliberate test faults (`make mutants` and `make mutant-proofs`, in CI): of
-the 30 in `dv/mutants/mutants.tsv`, 22 are killed by their tests, M06 and
-M26 are proved equivalent by Yosys equivalence scripts of the window capture
-and of the tracking bank with their other blocks cut out, M15 by a Yosys
-induction proof of the correlator's post stage, M09 and M21 by eqy, M12 by
-eqy on the acquisition map alone, and M18 is waived on its argument (the one
-waiver). M22 is open, with its reason in the table. On the merged tree the
-six proofs passed in 8 minutes on two jobs (`make mutant-proofs`, M26 the
-longest at 465 s).
+the 30 in `dv/mutants/mutants.tsv`, the others are killed by their tests,
+M06 and M26 are proved equivalent by Yosys equivalence scripts of the window
+capture and of the tracking bank with their other blocks cut out, M15 by a
+Yosys induction proof of the correlator's post stage, M09 and M21 by eqy,
+M12 by eqy on the acquisition map alone, and M18 and M22 are waived on
+their arguments, given in the table (the two waivers).
 
-CI time. `.ci/run` on a clean clone with an empty home, `make ci` on 8
-jobs on this 8-core machine, with no other work on it: 66 minutes in all.
-Lint, elab, the model self-tests and the proofs took about 4 minutes side by
-side, the 179 simulations (all passed) 49 minutes, with the six mutant proofs
-beside them (all passed), and the coverage step 13 minutes. That run's
-coverage step failed on two misses that leaving the model cases out of the
-coverage set caused; they are now listed in `dv/coverage/known_misses.txt`,
-and the report rebuilt from that run's data with the list meets the target.
-Its mutant step was therefore not reached, and `make mutants JOBS=8` was
-run on the same clone afterwards: 22 killed, M22 the one known survivor, in
-2.5 minutes. `make ci` with
-`JOBS=2` has not been timed. The simulations' wall times in the 8-job run
-add up to 400 minutes, and the whole run used 490 minutes of user CPU, so
-two jobs would need well over the 100-minute aim.
+### CI time and regression
+
+`.ci/run` on a clean clone of commit `858af63` with an empty home, on the
+8-core machine (`JOBS=8`), passed in 68 minutes (4,084 s) while a
+regression on 4 jobs and a unit layout on 2 cores ran beside it (load
+average 10 to 34). Steps, wall and CPU seconds: lint 66 / 73, elab 13 / 10,
+model self-tests 48 / 28, proofs 110 / 370 (side by side); the 129 unit and
+CI-set simulations 1,087 / 6,890 (all passed), the six mutant proofs 793 /
+439 (all passed) and the two top-level coverage builds 1,906 / 1,119 (side
+by side); then coverage 2,057 / 11,048 and the deliberate faults 228 / 225
+(22 killed, 6 proved equivalent, 2 waived). The whole run used 337 CPU
+minutes. On two cores the run does not fit (see known issues); the
+two-core figures are in `tools/README.rst`.
+
+`make regress` (every top-level test on both builds, 114 runs) was started
+on a clean clone of commit `1924e28` on 4 jobs beside the CI run. By the
+time this tree was submitted it had finished 64 of the 114 runs, all
+passed, with 13,131 s of simulator CPU; the other 50 had not run. That
+commit differs from this tree in `PERIOD_MAX` (its tests `regs_limits`
+passed on both builds on this tree) and in documents only.
 
 ## Known issues
 
 Each line is a failing test, a missed target, a weakness or a part not
 built, with its reason.
 
-- Timing: the whole design misses 450 MHz by 222.8 ps at 8 end points
-  after two closure attempts (figures above): the scheduler's
-  snapshot epoch subtraction, a 24-bit subtract behind the capture step
-  decode, and the channelizer's CIC gain multiplier (-10.0 ps). The 10%
-  margin for wires and clock skew is not reached. Whole runs move unedited
-  cones by up to 380 ps, so paths with little slack can fail in a later run.
-  These figures are of the tree before the pipeline registers of the
-  tracking bank, correlator, acquisition engine, channelizer and window
-  capture were given load enables and the multiplier's sums were moved
-  out of its registers; that tree has not been synthesized.
-- Layout (`make pnr`): every unit passes alone, but from the RTL before the
-  latest changes to the tracking bank, correlator, scheduler, registers and
-  acquisition engine, and not in one `make pnr` call; it has not been rerun
-  on this tree. The acquisition engine is laid out only in the reduced build
-  (`COMBINE_EN=0`). Unit input ports miss hold alone by about the clock
-  tree's latency, and the hold repair closes this with buffers the whole chip
-  would not need (336,680 in the tracking bank). The register file macros
-  need routing obstructions beside their pin edge
-  (`syn/pnr/macro_access.tcl`).
-- T3 and T4 are not measured on the whole design over 100 ms windows. `make
-  load` now reports the worst share error over every 100 ms window in 1 ms
-  steps and the spread of T4, but the simulator runs the 24-channel top
-  level at about 4,000 to 8,000 cycles per second on a model case (one
-  100 ms window is 45 million cycles), and the Verilator build of the load
-  run (`make load-verilator`) was stopped before its C++ was written because
-  the machine was shared. The only whole-design run is a shortened one of
-  65,536 samples (2.33 ms) at 1:2:3:4: engine 99.83% busy, no window missed,
-  no drop, no capture job finished inside the window, so it says nothing
-  about T3 or T4.
-- `make fairness` ran one 100 ms window per weight set, not the two that its
-  default asks for, and was not rerun after the latest scheduler changes.
+- CI time on two cores: `.ci/run` on a clean clone of `421cfa7` under
+  `taskset -c 0,1` (`JOBS=2`) was stopped after 125 minutes in its coverage
+  step, against the 90-minute limit, after two attempts. It had used about
+  13,700 CPU seconds by then, most of it in the unit and top-level
+  simulations (5,660 s) and in coverage, which runs every unit test again
+  under Verilator (2 to 3 times slower there for the scheduler tests) and
+  builds 21 unit testbenches (2,299 s). The CI set is not the cause.
+  Running each unit test once, under Verilator with coverage and
+  assertions, would save about 2,600 CPU seconds; this is not done. Two
+  scheduler unit tests hit a simulator internal fault and restarted, which
+  cost about 950 CPU seconds in that run (`tools/README.rst`).
+- CI time on 8 cores: 68 minutes against the 30-minute aim (with other work
+  beside it); coverage (34 minutes) and its two top-level builds (32
+  minutes) are the longest steps.
+- `make regress` on the final tree finished 64 of its 114 runs (all passed)
+  before this tree was submitted; the other 50 top-level runs, among them
+  most default-build model cases, were not run on this tree. Each of them
+  passed on its branch or an earlier tree, as `doc/verification.rst` and the
+  commit history show, except `case_combine_edge_rows` and
+  `case_handoff_behind_engine_job` on the default build, whose expected
+  records changed with the held continuations and which have not been
+  simulated since.
+- Timing: the whole design misses 450 MHz by 84.2 ps at 38 end points
+  after three closure rounds (figures above): the tracking bank's Doppler
+  multiplier tree, the DMA's `m_axi_bvalid_i` to the queue macros' read
+  address, and the register pages' ring threshold. No unit has the aimed 10%
+  of the period in hand. Unedited cones move by 50 to 150 ps between runs.
+- Layout: five units (`ctr_dma`, `ctr_wmem`, `ctr_regs`, `ctr_wcapture`,
+  `ctr_scheduler`) are laid out on this tree, `ctr_regs` before its
+  `PERIOD_MAX` constant changed; the channelizer, correlator, tracking bank
+  and acquisition engine (whole, default build) runs did not finish in the
+  session, after two attempts, and their best layouts are of an older tree
+  (the acquisition engine only in the reduced build). `make pnr` has not run all nine units in one call on this tree.
+  Hold buffers between registers still make the layouts 1.6 to 2.6 times
+  their synthesized size.
+- Gate-level: no record-writing test has run to its end on the synthesized
+  netlist; the simulator needs about ten hours for the shortest one.
+- `make fairness` finished both 100 ms windows only for 1:2:3:4 on the
+  default build; 1:1:1:1 and 1:8:8:8 finished one window each, and the
+  reduced build did not run. The whole-design load run (`make load`)
+  measured the tree before the held continuations and the lower
+  `PERIOD_MAX`.
+- The load run's per-channel grid check found two last-close offsets 6 or 7
+  samples apart on channels 0, 6 and 12, where one was expected; not
+  explained.
+- Coverage over every top-level test (`make coverage COVERAGE_TOP=.`) was
+  not run (30 to 55 CPU hours); `ctr_top.sv` and `ctr_sched_reserve.sv` stay
+  below 90% in the CI coverage set, and the cover point
+  `TrackingWaitsBehindVerify` is not hit; each miss is analysed in
+  `dv/coverage/known_misses.txt`.
+- The simulator sometimes stops with an internal fault and starts the run
+  anew; runs of `case_capture_behind_tracking_load`, `case_track_warm` and
+  `case_sched_cold_quota.reduced` ran into their wall-clock limits that way
+  on the loaded machine.
+- `sample_count_wrap` no longer runs a collection across the sample time
+  wrap, because its two-burst job now takes two consecutive windows and
+  ends before the wrap.
+- No top-level test runs an acquisition at `PERIOD_MAX`; the limit rests on
+  the review's arithmetic (RV2-1) and `regs_limits`.
+- With fewer than 64 offsets, consecutive captures of a collection need a
+  window spacing of at least (356 + 2G) × R + 302 samples; below it a
+  collection captures every other window (RV2-2, `doc/scheduler.rst`).
+- The model refuses to predict an offer whose snapshot epoch lies within 600
+  samples of the offer, so the cold-start `START_LO` limit with
+  `OFFER_MARGIN` is checked by the model's self-tests only.
 - Per-burst timing from one burst is 4.6 times the Cramér-Rao bound at
   40 dB-Hz and 3.2 times at 45 dB-Hz in both models (`make accuracy`). At
-  these C/N0 the error comes from noise peaks chosen over the true peak, not
-  from the interpolation.
-- The scheduler's queue-full offer skips are counted inside the scheduler
-  only, so no register shows them, and a channel whose offers meet a full
-  offer queue does not become a waiting channel. In
-  `offer_queue_overflow.reduced` channels 16 to 23 completed their first job
-  two rounds after channels 0 to 7; the specification gives no bound for
-  such a channel.
-- Review findings not fixed (`doc/design_review.rst`): a snapshot at R = 256
-  can miss its epoch when 16 tracking windows and a verification job come
-  just before it (MR-1); from 55 unsettled windows after an enable the first
-  settled window can start before its filters have refilled (MR-2); a
-  hand-off search over more than about 140 periods can hold the result
-  stream past the update epoch (MR-5).
+  these C/N0 the error comes from noise peaks chosen over the true peak.
 - With the search centre away from 0, bins more than 40 kHz from the centre
   can be partial over a 3 s span at 1.5 GHz; the guard covers ±40 kHz around
   the centre.
-- The pole placement of the predictor's gains holds for periods below
-  2^31 samples (76 s); the `PERIOD` register accepts longer ones.
 - The reference model does not model searches over retained snapshot sets,
   so no model case issues a retained-set command; the directed tests
   `sched_set_fences` and `sched_capture_first` check them without records.
-- Deliberate test faults: M22 survives without a killing test or a proof
-  (the scheduler alone sees closes of slots it never opened, so a proof needs
-  the window capture's promise as an assumption), and M18 is waived on its
-  argument.
 - The buffer pool's quota proof is bounded (depth 14), and the correlator
   proof cuts the datapath and bounds jobs at 8 cycles.
-- Coverage in CI runs every unit test and the short directed top-level
-  tests, not the model cases (reason under Running); `make coverage
-  COVERAGE_TOP=.` over every top-level test has not been run.
-- Coverage misses listed in `dv/coverage/known_misses.txt`: `ctr_top.sv` and
-  `ctr_sched_reserve.sv` fall below 90% on their own, and the cover point
-  `TrackingWaitsBehindVerify` is not hit, because the coverage set no longer
-  holds the model cases.
-- The cover point `OfferQueueOverflow` is not hit in the coverage set: the
-  test written to hit it, `offer_queue_overflow`, passes in the simulator but
-  is not in the coverage set, so the hit is not confirmed and the point stays
-  listed in `dv/coverage/known_misses.txt`. The test cannot
-  check the skip itself, because no register shows it.
 - Not every test has been run under Verilator: the unit tests and the
   top-level tests of the coverage set pass there; the other top-level tests
   have been run only in the simulator.
-- Simulation speed: the simulator runs the top level at about 26,000 to
-  31,000 cycles a second on a finished link of its cache, but at 4,000 to
-  8,000 without one, and a worker's first run of an image, or a run whose
-  link the simulator dropped, has none (`tools/README.rst`). Most runs of a
-  test list see the slower figure. Verilator runs the top level at about
-  2,250 cycles a second without coverage. T3 and T4 on the whole design
-  stay out of reach for both.
-- The gate-level run of a warm tracking case on the synthesized netlist
-  (`make gate-sim`) was stopped before its end; only `regs_reset` has
-  run on the netlist.
-- CI time: `make ci` took 66 minutes on 8 jobs (figures above), against
-  the 30-minute aim, after two attempts; the simulations alone took 49
-  minutes. `JOBS=2` was not timed, and from the CPU used on 8 jobs it would
-  take well over the 100-minute aim. The simulator's runs are several times
-  slower without a finished link in their cache, and each worker's first run
-  of an image has none.
