@@ -301,12 +301,10 @@ built, with its reason.
   minutes) are the longest steps.
 - `make regress` on the final tree finished 64 of its 114 runs (all passed)
   before this tree was submitted; the other 50 top-level runs, among them
-  most default-build model cases, were not run on this tree. Each of them
-  passed on its branch or an earlier tree, as `doc/verification.rst` and the
-  commit history show, except `case_combine_edge_rows` and
-  `case_handoff_behind_engine_job` on the default build, whose expected
-  records changed with the held continuations and which have not been
-  simulated since.
+  most default-build model cases, were not run on this tree. Among them,
+  `case_combine_edge_rows.default` and
+  `case_handoff_behind_engine_job.default` have expected records that
+  changed with the held continuations and have not been simulated since.
 - Timing: the whole design misses 450 MHz by 84.2 ps at 38 end points
   after three closure rounds (figures above): the tracking bank's Doppler
   multiplier tree, the DMA's `m_axi_bvalid_i` to the queue macros' read
