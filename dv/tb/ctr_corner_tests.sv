@@ -139,17 +139,7 @@ task automatic test_sample_count_wrap();
   time_preset = TIME_MODULUS - WRAP_INSIDE - WRAP_WINDOW * longint'(period) - START_LEAD -
       PRESET_RUN;
   note($sformatf("preset the sample counter to %h", time_preset));
-  @(posedge clk_i);
-  force `CTR_SAMPLE_COUNT_PATH = TIME_W'(time_preset);
-`ifdef CTR_SAMPLE_INDEX_PATH
-  // The index of the next sample into the channelizer moves with the count
-  force `CTR_SAMPLE_INDEX_PATH = TIME_W'(time_preset);
-`endif
-  @(posedge clk_i);
-  release `CTR_SAMPLE_COUNT_PATH;
-`ifdef CTR_SAMPLE_INDEX_PATH
-  release `CTR_SAMPLE_INDEX_PATH;
-`endif
+  preset_sample_time(TIME_W'(time_preset));
   read_sample_count(value);
   check(value == time_preset, $sformatf("sample count %h after the preset", value));
 
@@ -539,16 +529,7 @@ task automatic test_long_handoff_search();
   time_preset_accepted = u_source.accepted;
   start = set_close + SET_AGE - HOLD_WINDOW * longint'(period);
   time_preset = (start - START_LEAD - SETUP_LEAD) % TIME_MODULUS;
-  @(posedge clk_i);
-  force `CTR_SAMPLE_COUNT_PATH = TIME_W'(time_preset);
-`ifdef CTR_SAMPLE_INDEX_PATH
-  force `CTR_SAMPLE_INDEX_PATH = TIME_W'(time_preset);
-`endif
-  @(posedge clk_i);
-  release `CTR_SAMPLE_COUNT_PATH;
-`ifdef CTR_SAMPLE_INDEX_PATH
-  release `CTR_SAMPLE_INDEX_PATH;
-`endif
+  preset_sample_time(TIME_W'(time_preset));
   start_stream();
   wait_for_sample(time_preset_accepted + SETUP_LEAD / 2);
 

@@ -545,6 +545,23 @@ task automatic test_ring_idle();
   ring_counts(0, head, drops);
 endtask
 
+`ifdef CTR_SAMPLE_COUNT_PATH
+// Preset the sample counter for one cycle
+task automatic preset_sample_time(input logic [TIME_W-1:0] value);
+  @(posedge clk_i);
+  force `CTR_SAMPLE_COUNT_PATH = value;
+`ifdef CTR_SAMPLE_INDEX_PATH
+  // The index of the next sample into the channelizer moves with the count
+  force `CTR_SAMPLE_INDEX_PATH = value;
+`endif
+  @(posedge clk_i);
+  release `CTR_SAMPLE_COUNT_PATH;
+`ifdef CTR_SAMPLE_INDEX_PATH
+  release `CTR_SAMPLE_INDEX_PATH;
+`endif
+endtask
+`endif
+
 // Sample counter read across a carry of its low word
 task automatic test_sample_count_carry();
 `ifdef CTR_SAMPLE_COUNT_PATH
@@ -556,17 +573,7 @@ task automatic test_sample_count_carry();
 
   note("preset the sample counter below the carry");
   preset = 48'h0000_FFFF_FFF0;
-  @(posedge clk_i);
-  force `CTR_SAMPLE_COUNT_PATH = preset;
-`ifdef CTR_SAMPLE_INDEX_PATH
-  // The index of the next sample into the channelizer moves with the count
-  force `CTR_SAMPLE_INDEX_PATH = preset;
-`endif
-  @(posedge clk_i);
-  release `CTR_SAMPLE_COUNT_PATH;
-`ifdef CTR_SAMPLE_INDEX_PATH
-  release `CTR_SAMPLE_INDEX_PATH;
-`endif
+  preset_sample_time(preset);
   start_stream();
   previous = preset;
   repeat (400) begin
