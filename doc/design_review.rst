@@ -539,8 +539,8 @@ RV-7 open.
        is below the 472 cycles that the scheduler may take to decide an
        offer, so the epoch check could still skip an offered capture.
      - Minor
-     - An offered snapshot must start at least ``OFFER_MARGIN`` (512
-       samples) after the update epoch of the bank's own update, and the
+     - An offered snapshot must start at least ``OFFER_MARGIN`` (32
+       samples, 512 cycles) after the update epoch of the bank's own update, and the
        budget is recounted from the correlator's formula.
      - Unit tests ``track_offer_margin`` and ``track_snapshot_epoch``,
        top-level ``case_capture_behind_tracking_load``
