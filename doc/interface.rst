@@ -703,7 +703,9 @@ one burst at a time, with at most 4 outstanding bursts per client. A record
 leaves its queue in the cycle its burst is chosen, two cycles before the
 burst's address is offered, and is outstanding from then until its response.
 The next burst is chosen once the previous burst's address and last data beat
-have been accepted. ``awlen`` is 3, ``awsize`` 3, ``awburst`` INCR,
+have been accepted. When the client next in turn takes a SLVERR or DECERR
+response in that cycle, no burst is chosen in it, and the choice passes to
+the other clients in the following cycle. ``awlen`` is 3, ``awsize`` 3, ``awburst`` INCR,
 ``awcache`` 0 and ``awprot`` 0. Write data follows address order. ``HEAD``
 advances by one for each OKAY response, in issue order. Responses of one
 client return in order because they share one ID.

@@ -44,6 +44,7 @@ module ctr_dma
   logic [NUM_CLIENTS-1:0] push;
   logic [NUM_CLIENTS-1:0] accept;
   logic [NUM_CLIENTS-1:0] eligible;
+  logic [NUM_CLIENTS-1:0] pending;
   logic [NUM_CLIENTS-1:0] issue;
   logic [NUM_CLIENTS-1:0] response;
   logic [NUM_CLIENTS-1:0][QUEUE_PTR_W-1:0] write_ptr;
@@ -53,6 +54,7 @@ module ctr_dma
 
   // Issue pipeline
   logic select;
+  logic pipeline_free;
   client_t grant;
   client_t last_grant_q;
   logic fetch_valid_q;
@@ -96,6 +98,7 @@ module ctr_dma
         .write_ptr_o     (write_ptr[c]),
         .read_ptr_o      (read_ptr[c]),
         .eligible_o      (eligible[c]),
+        .pending_o       (pending[c]),
         .issue_i         (issue[c]),
         .issue_index_o   (issue_index[c]),
         .response_i      (response[c]),
@@ -105,17 +108,21 @@ module ctr_dma
   end
 
   // Pick the next client after the last one served
+  // The pick ignores this cycle's B response, so the queue read address
+  // starts at registers. A client hit by an error response in the cycle it
+  // is picked starts no burst, and the next client waits one cycle.
   always_comb begin
     grant = last_grant_q;
     for (int unsigned step = NUM_CLIENTS; step >= 1; step--) begin
-      if (eligible[client_t'(last_grant_q+client_t'(step))]) begin
+      if (pending[client_t'(last_grant_q+client_t'(step))]) begin
         grant = client_t'(last_grant_q + client_t'(step));
       end
     end
   end
 
   // Start a burst when the pipeline is empty
-  assign select = (|eligible) && !fetch_valid_q && !aw_pending_q && !w_pending_q;
+  assign pipeline_free = !fetch_valid_q && !aw_pending_q && !w_pending_q;
+  assign select = pipeline_free && eligible[grant];
 
   // Place each client's queue at 24 times its number
   assign queue_waddr = QUEUE_ADDR_W'({record_client_i, 4'b0}) +
@@ -133,7 +140,7 @@ module ctr_dma
         .we_i   (|accept),
         .waddr_i(queue_waddr),
         .wdata_i(record_i[AXI_DATA_W*w+:AXI_DATA_W]),
-        .re_i   (select),
+        .re_i   (pipeline_free && (|pending)),
         .raddr_i(queue_raddr),
         .rdata_o(queue_rdata[w])
     );
@@ -317,6 +324,9 @@ module ctr_dma
       m_axi_awvalid_o |-> (m_axi_awaddr_o - ring_start) <= ring_bytes - AXI_ADDR_W'(RECORD_BYTES))
   `CTR_ASSERT(AlignedBurst, m_axi_awvalid_o |-> m_axi_awaddr_o[RECORD_SHIFT-1:0] == '0)
   `CTR_ASSERT(OneClientPerRecord, $onehot0(accept))
+  `CTR_ASSERT(PickSkippedOnError,
+              pipeline_free && pending[grant] && !select |-> response[grant] && response_error)
+  `CTR_COVER(PickSkipped, pipeline_free && pending[grant] && !select)
   `CTR_ASSERT_KNOWN(AwValidKnown, m_axi_awvalid_o)
   `CTR_ASSERT_KNOWN(WValidKnown, m_axi_wvalid_o)
   // verilator lint_on SYNCASYNCNET

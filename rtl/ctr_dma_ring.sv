@@ -18,6 +18,7 @@ module ctr_dma_ring
     output logic         [ QUEUE_PTR_W-1:0] write_ptr_o,
     output logic         [ QUEUE_PTR_W-1:0] read_ptr_o,
     output logic                            eligible_o,
+    output logic                            pending_o,
     input  logic                            issue_i,
     output logic         [RING_INDEX_W-1:0] issue_index_o,
     input  logic                            response_i,
@@ -69,8 +70,8 @@ module ctr_dma_ring
   assign drop_push = push_i && (flush || stopped_q || queued_q == QUEUE_FULL || ring_full);
   assign accept_o = push_i && !drop_push;
 
-  assign eligible_o = enable_i && !stopped_q && !error_now &&
-      queued_q != '0 && outstanding_q != OUTSTANDING_FULL;
+  assign pending_o = enable_i && !stopped_q && queued_q != '0 && outstanding_q != OUTSTANDING_FULL;
+  assign eligible_o = pending_o && !error_now;
 
   // Count the records lost this cycle
   always_comb begin

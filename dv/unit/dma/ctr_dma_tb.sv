@@ -701,6 +701,34 @@ module ctr_dma_tb;
     check_counts(0, 0);
   endtask
 
+  // Sweep the response latency so that the error meets every step of the
+  // burst pipeline, including the cycle in which the failing client is picked
+  task automatic test_error_at_pick();
+    test_name = "error_at_pick";
+    for (int unsigned latency = 3; latency <= 12; latency++) begin
+      $display("[%0d] test %s: SLVERR on client 2 burst 2, response latency %0d", cycle, test_name,
+               latency);
+      configure(2, 40'h200_0000, 6);
+      configure(3, 40'h300_0000, 6);
+      enable_ring(2);
+      enable_ring(3);
+      b_latency[2] = latency;
+      b_latency[3] = latency + 1;
+      error_burst[2] = 2;
+      for (int n = 0; n < 20; n++) begin
+        send_record(2);
+        send_record(3);
+      end
+      wait_drained(5000);
+      expect_equal("client 2 stopped", ring_status[2].stopped, 1);
+      expect_equal("client 2 head", ring_status[2].head, 2);
+      check_counts(2, sent_count[2] - 2);
+      check_counts(3, 0);
+      expect_equal("client 3 stopped", ring_status[3].stopped, 0);
+      reset_block();
+    end
+  endtask
+
   initial begin
     string only;
     failures = 0;
@@ -730,6 +758,9 @@ module ctr_dma_tb;
     if (only == "all" || only == "bus_error") begin
       test_bus_error();
       reset_block();
+    end
+    if (only == "all" || only == "error_at_pick") begin
+      test_error_at_pick();
     end
     if (only == "all" || only == "disable_drain") begin
       test_disable_drain();
