@@ -116,6 +116,7 @@ module ctr_regs
   client_t  [NUM_CHANNELS-1:0]                 owner;
   logic     [ NUM_CLIENTS-1:0][AXI_ADDR_W-1:0] ring_base;
   logic     [ NUM_CLIENTS-1:0][           4:0] ring_size;
+  logic     [ NUM_CLIENTS-1:0][          31:0] ring_capacity;
 
   // Channel windows
   logic     [NUM_CHANNELS-1:0]                 chan_write;
@@ -202,34 +203,35 @@ module ctr_regs
       .COMBINE_EN      (COMBINE_EN),
       .CARRIER_PHASE_EN(CARRIER_PHASE_EN)
   ) u_mgmt (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .offset_i      (offset),
-      .wdata_i       (request_wdata_q),
-      .read_i        (plain_read && mgmt_page),
-      .write_i       (commit && held_mgmt_q),
-      .write_offset_i(held_offset_q),
-      .hit_o         (mgmt_hit),
-      .read_only_o   (mgmt_read_only),
-      .value_ok_o    (mgmt_value_ok),
-      .read_value_o  (mgmt_read_value),
-      .late_refused_o(mgmt_late_refused),
-      .pps_i         (pps_i),
-      .sample_count_i(sample_count_i),
-      .input_stall_i (input_stall_i),
-      .buf_in_use_i  (buf_in_use_i),
-      .quota_hold_i  (quota_hold_i),
-      .chan_busy_i   (chan_busy_i),
-      .enabled_view_i(enabled_view),
-      .ring_status_i (ring_status_i),
-      .carrier_freq_o(carrier_freq_o),
-      .weight_o      (client_weight_o),
-      .buf_quota_o   (buf_quota_o),
-      .slot_quota_o  (slot_quota_o),
-      .owner_o       (owner),
-      .ring_base_o   (ring_base),
-      .ring_size_o   (ring_size),
-      .irq_o         (irq_mgmt_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .offset_i       (offset),
+      .wdata_i        (request_wdata_q),
+      .read_i         (plain_read && mgmt_page),
+      .write_i        (commit && held_mgmt_q),
+      .write_offset_i (held_offset_q),
+      .hit_o          (mgmt_hit),
+      .read_only_o    (mgmt_read_only),
+      .value_ok_o     (mgmt_value_ok),
+      .read_value_o   (mgmt_read_value),
+      .late_refused_o (mgmt_late_refused),
+      .pps_i          (pps_i),
+      .sample_count_i (sample_count_i),
+      .input_stall_i  (input_stall_i),
+      .buf_in_use_i   (buf_in_use_i),
+      .quota_hold_i   (quota_hold_i),
+      .chan_busy_i    (chan_busy_i),
+      .enabled_view_i (enabled_view),
+      .ring_status_i  (ring_status_i),
+      .carrier_freq_o (carrier_freq_o),
+      .weight_o       (client_weight_o),
+      .buf_quota_o    (buf_quota_o),
+      .slot_quota_o   (slot_quota_o),
+      .owner_o        (owner),
+      .ring_base_o    (ring_base),
+      .ring_size_o    (ring_size),
+      .ring_capacity_o(ring_capacity),
+      .irq_o          (irq_mgmt_o)
   );
 
   // Client pages and rings
@@ -260,6 +262,7 @@ module ctr_regs
       .decim_view_i       (decim_view),
       .ring_base_i        (ring_base),
       .ring_size_i        (ring_size),
+      .ring_capacity_i    (ring_capacity),
       .ring_cfg_o         (ring_cfg_o),
       .ring_status_i      (ring_status_i),
       .set_cmd_valid_o    (set_cmd_valid_o),

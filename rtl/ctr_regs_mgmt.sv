@@ -36,6 +36,7 @@ module ctr_regs_mgmt
     output client_t      [ NUM_CHANNELS-1:0]                 owner_o,
     output logic         [  NUM_CLIENTS-1:0][AXI_ADDR_W-1:0] ring_base_o,
     output logic         [  NUM_CLIENTS-1:0][           4:0] ring_size_o,
+    output logic         [  NUM_CLIENTS-1:0][          31:0] ring_capacity_o,
     output logic                                             irq_o
 );
 
@@ -92,6 +93,7 @@ module ctr_regs_mgmt
   client_t      [ NUM_CHANNELS-1:0]                 owner_q;
   logic         [  NUM_CLIENTS-1:0][AXI_ADDR_W-1:0] ring_base_q;
   logic         [  NUM_CLIENTS-1:0][           4:0] ring_size_q;
+  logic         [  NUM_CLIENTS-1:0][          31:0] ring_capacity_q;
   logic         [             15:0]                 count_high_q;
   logic         [             19:0]                 pps_high_q;
   client_t      [CHANNEL_CODES-1:0]                 owner_view;
@@ -269,6 +271,7 @@ module ctr_regs_mgmt
       owner_q <= '0;
       ring_base_q <= '0;
       ring_size_q <= '{default: 5'(RING_SIZE_LOG2_MIN)};
+      ring_capacity_q <= '{default: 32'(1) << RING_SIZE_LOG2_MIN};
     end else if (write_i) begin
       if (write_offset_i == MGMT_CARRIER_FREQ) begin
         carrier_freq_q <= wdata_i;
@@ -290,6 +293,7 @@ module ctr_regs_mgmt
       end
       if (write_offset_i[11:6] == MGMT_RING && write_offset_i[3:2] == RING_SIZE) begin
         ring_size_q[write_ring_client] <= wdata_i[4:0];
+        ring_capacity_q[write_ring_client] <= 32'(1) << wdata_i[4:0];
       end
       if (write_offset_i[11:7] == MGMT_OWNER && !owner_busy) begin
         owner_q[write_owner_index] <= wdata_i[1:0];
@@ -360,6 +364,10 @@ module ctr_regs_mgmt
   assign ring_base_o = ring_base_q;
   assign ring_size_o = ring_size_q;
 
+  // Decode the ring capacity with the size write
+  // This keeps the size decoder out of the threshold clamp in the client pages.
+  assign ring_capacity_o = ring_capacity_q;
+
   // Check the register invariants
   `CTR_ASSERT(BufQuotaSum, buf_quota_sum <= 9'(BUF_QUOTA_TOTAL))
   `CTR_ASSERT(SlotQuotaSum, slot_quota_sum <= 5'(SLOT_QUOTA_TOTAL))
@@ -372,6 +380,7 @@ module ctr_regs_mgmt
     `CTR_ASSERT(
         RingSizeRange,
         ring_size_q[c] >= 5'(RING_SIZE_LOG2_MIN) && ring_size_q[c] <= 5'(RING_SIZE_LOG2_MAX))
+    `CTR_ASSERT(CapacityMatchesSize, ring_capacity_q[c] == 32'(1) << ring_size_q[c])
     `CTR_ASSERT(RingMovesOnlyWhenIdle,
                 !ring_status_i[c].idle |=> $stable(ring_base_q[c]) && $stable(ring_size_q[c]))
   end

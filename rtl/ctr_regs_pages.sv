@@ -33,6 +33,7 @@ module ctr_regs_pages
     input  decim_t       [CHANNEL_CODES-1:0]                 decim_view_i,
     input  logic         [  NUM_CLIENTS-1:0][AXI_ADDR_W-1:0] ring_base_i,
     input  logic         [  NUM_CLIENTS-1:0][           4:0] ring_size_i,
+    input  logic         [  NUM_CLIENTS-1:0][          31:0] ring_capacity_i,
     output ring_cfg_t    [  NUM_CLIENTS-1:0]                 ring_cfg_o,
     input  ring_status_t [  NUM_CLIENTS-1:0]                 ring_status_i,
     output logic                                             set_cmd_valid_o,
@@ -170,7 +171,7 @@ module ctr_regs_pages
   end
 
   for (genvar c = 0; c < NUM_CLIENTS; c++) begin : g_occupancy
-    assign ring_capacity[c] = 32'(1) << ring_size_i[c];
+    assign ring_capacity[c] = ring_capacity_i[c];
     assign ring_full[c] = occupancy_q[c] >= ring_capacity[c];
 
     assign threshold_in_range[c] = wdata_i >= 32'd1 && wdata_i <= ring_capacity[c];
