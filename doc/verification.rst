@@ -370,6 +370,50 @@ the same input sample.
        the bank must reach the channelizer before the frame of its epoch.
        Every window yields one record in order.
      - Hand-off search that holds the result stream (MR-5)
+   * - ``period_max_collection``
+     - Channel 5 of client 1 starts cold at ``PERIOD_MAX`` with four-burst
+       jobs of one hypothesis, a centre of -40 kHz (-6,108,397) and a rate
+       centre of -400 Hz/s (-9,328,131), with ``CARRIER_FREQ`` at 1.5 GHz,
+       so its windows are stretched the most that the ``PERIOD`` rule
+       allows. A write of ``PERIOD_MAX`` + 1 before the start must be
+       refused and leave ``PERIOD_MAX`` (``regs_limits`` checks both edges
+       of the range). The testbench predicts the window grid with the
+       tracking bank's propagation, which gives windows 28,124,754 to
+       28,124,769 samples apart, under the 1 s after which a collection
+       restarts. The first job must take the snapshots of windows 0 to 3
+       after exactly four captures, each first sample within *R* of its
+       snapshot start and equal to it plus the grid offset, and its result
+       must be reported as not found. ``OFFER_SKIPS`` of every client stays
+       0, and the four windows yield one acquiring record each, in order,
+       with the predicted time of arrival, Doppler and rate. Simulating
+       whole periods is out of reach (448 million cycles each), so after
+       each of windows 0 to 2 the stream runs 32,768 samples past the
+       window's start and then stops, and the sample counter and index are
+       preset through ``CTR_SAMPLE_COUNT_PATH`` and ``CTR_SAMPLE_INDEX_PATH``
+       to 2,048 samples before the next capture's update epoch. By then the
+       window, its snapshot and its record are done, the channel's next NCO
+       update has passed its epoch and the next capture has been sent, so
+       no window is open and no epoch is passed by the jump. The counter
+       only moves forward and every rule checked is in samples, so a jump
+       stands in for samples of an idle stream. What the jumps leave out is
+       the channelizer running for those samples and any register access
+       in them.
+     - Multi-burst collection at ``PERIOD_MAX`` and the lowest centre (RV2-1)
+   * - ``collection_wrap``
+     - Channel 11 of client 2 starts cold at 32,768 samples with four-burst
+       jobs of one hypothesis, after the sample counter is preset so that
+       the 48-bit sample time wraps 8,192 samples before window 2 starts.
+       Windows 0 and 1 lie before the wrap and their snapshots close before
+       it, and the capture epochs of windows 2 and 3 lie after it. The first
+       job must take the snapshots of windows 0 to 3, modulo
+       2\ :sup:`48`, after exactly four captures, and report a result.
+       ``OFFER_SKIPS`` stays 0, the counter reads the preset plus the
+       accepted samples modulo 2\ :sup:`48`, and the five windows yield one
+       acquiring record each, in order, with the time of arrival on the
+       period grid modulo 2\ :sup:`48` (48.6 bits). The test runs on the
+       default build only, because the reduced build has no multi-burst
+       collection.
+     - Multi-burst collection across the sample time wrap
    * - ``irq_timeout``, ``irq_drop``, ``irq_bus_error``, ``irq_acq_result``,
        ``irq_lock_loss``, ``irq_pps``
      - Each cause sets its status bit with the enable off and leaves the line
