@@ -622,8 +622,9 @@ the findings below. The reviewer ran no test.
      - Serious
      - ``PERIOD_MAX`` is 28,124,000, so the spacing stays under 1 s for every
        centre within ±40 kHz and every carrier from 1.5 GHz.
-     - ``regs_limits`` (both edges of the new limit). No test runs a
-       collection at ``PERIOD_MAX``.
+     - ``regs_limits`` (both edges of the new limit),
+       ``period_max_collection`` (a four-burst collection at ``PERIOD_MAX``,
+       -40 kHz and -400 Hz/s)
    * - RV2-2
      - Both chapters said that ``OFFER_MARGIN`` alone covers the scheduler's
        decision, but a queued offer may take 568 cycles. A held continuation

@@ -329,7 +329,7 @@ the same input sample.
        modulo 2\ :sup:`48`. The cold channel reports its first result before
        window 4 starts. Its first job takes windows 0 and 1, because the offer
        that meets an open snapshot is held to its close, so it ends before the
-       wrap, and a collection across the wrap is not tested here. The counter
+       wrap. ``collection_wrap`` runs a collection across the wrap. The counter
        and a PPS latch read after the wrap
        equal the preset plus the accepted samples, modulo 2\ :sup:`48`. Like
        ``sample_count_carry`` it presets the counter through
@@ -886,7 +886,10 @@ other rows mostly in the reduced build, which simulates faster.
    * - Corner: one ring full while the others run
      - ``ring_full`` (reduced)
    * - Sample time wrap at 2\ :sup:`48`
-     - ``sample_count_wrap`` (reduced)
+     - ``sample_count_wrap`` (reduced), ``collection_wrap`` (default)
+   * - Corner: a four-burst collection at ``PERIOD_MAX`` with the most
+       negative centre frequency and rate
+     - ``period_max_collection`` (default)
    * - Error: window offer queue overflow and skipped offers
      - ``offer_queue_overflow`` (reduced)
    * - Error: hand-off of a search that took too long

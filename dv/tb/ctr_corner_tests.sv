@@ -650,6 +650,6 @@ task automatic run_corner_tests(input string name);
     "sample_count_wrap": test_sample_count_wrap();
     "offer_queue_overflow": test_offer_queue_overflow();
     "long_handoff_search": test_long_handoff_search();
-    default: check(1'b0, $sformatf("unknown test %s", name));
+    default: run_limit_tests(name);
   endcase
 endtask
