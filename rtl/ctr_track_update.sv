@@ -34,6 +34,88 @@ module ctr_track_update
   localparam int unsigned L_PRR = mult_latency(64, 32);
   localparam int unsigned L_RATE = mult_latency(32, 32);
 
+  // Signed digits of the Doppler constant, in non-adjacent form
+  localparam int unsigned DOP_W = 61;
+  localparam int unsigned DOP_DIGITS_W = 32;
+
+  typedef logic [DOP_DIGITS_W-1:0] digit_mask_t;
+
+  function automatic digit_mask_t doppler_digits(bit negative);
+    longint unsigned rest;
+    digit_mask_t plus;
+    digit_mask_t minus;
+    rest  = longint'(C_DOPPLER);
+    plus  = '0;
+    minus = '0;
+    for (int k = 0; k < DOP_DIGITS_W; k++) begin
+      if (rest[0] && rest[1]) begin
+        minus[k] = 1'b1;
+        rest = rest + 1;
+      end else if (rest[0]) begin
+        plus[k] = 1'b1;
+        rest = rest - 1;
+      end
+      rest = rest >> 1;
+    end
+    return negative ? minus : plus;
+  endfunction
+
+  localparam digit_mask_t DOP_PLUS = doppler_digits(1'b0);
+  localparam digit_mask_t DOP_MINUS = doppler_digits(1'b1);
+
+  function automatic int unsigned count_digits(digit_mask_t mask);
+    int unsigned count;
+    count = 0;
+    for (int k = 0; k < DOP_DIGITS_W; k++) begin
+      count += int'(mask[k]);
+    end
+    return count;
+  endfunction
+
+  // Position of the nth nonzero digit
+  function automatic int unsigned digit_shift(int unsigned n);
+    int unsigned seen;
+    int unsigned shift;
+    seen  = 0;
+    shift = 0;
+    for (int k = 0; k < DOP_DIGITS_W; k++) begin
+      if (DOP_PLUS[k] || DOP_MINUS[k]) begin
+        if (seen == n) begin
+          shift = k;
+        end
+        seen++;
+      end
+    end
+    return shift;
+  endfunction
+
+  localparam int unsigned DOP_TERMS = count_digits(DOP_PLUS | DOP_MINUS);
+  localparam int unsigned DOP_ROWS = DOP_TERMS + 1;
+
+  // Rows left after each carry-save level
+  function automatic int unsigned dop_rows(int unsigned level);
+    int unsigned rows;
+    rows = DOP_ROWS;
+    for (int unsigned l = 0; l < level; l++) begin
+      rows = rows - rows / 3;
+    end
+    return rows;
+  endfunction
+
+  function automatic int unsigned dop_levels();
+    int unsigned levels;
+    levels = 0;
+    for (int unsigned l = 0; l < DOP_ROWS; l++) begin
+      if (dop_rows(l) > 2) begin
+        levels = l + 1;
+      end
+    end
+    return levels;
+  endfunction
+
+  localparam int unsigned DOP_LEVELS = dop_levels();
+  localparam int unsigned DOP_DELAY = L_DOP - 1 - ADD_LATENCY;
+
   // Measurement stages: stage s is computed from register s - 1, and a unit
   // started from register s delivers its output to stage s + latency + 1
   localparam int unsigned ST_STATUS = 1;
@@ -71,6 +153,10 @@ module ctr_track_update
 
   if (ST_MEAS >= LAUNCH_A || ST_FSUM > LAUNCH_A || ST_RATEC > ST_CORR) begin : g_stage_check
     $error("ctr_track_update: stage order broken");
+  end
+
+  if (L_DOP < ADD_LATENCY + 2) begin : g_doppler_check
+    $error("ctr_track_update: Doppler scaling does not fit L_DOP");
   end
 
   logic         valid_q[LAST+1];
@@ -271,16 +357,71 @@ module ctr_track_update
       .p_o  (jerk_product)
   );
 
-  ctr_mult #(
-      .A_W          (33),
-      .B_W          (28),
-      .LATENCY      (L_DOP),
-      .SPLIT_PRODUCT(1'b1)
-  ) u_mult_doppler (
-      .clk_i(clk_i),
-      .a_i  (doppler_x),
-      .b_i  (28'(C_DOPPLER)),
-      .p_o  (doppler_product)
+  // Scale by the Doppler constant in shift and add
+  // The constant has few signed digits, so its rows are summed directly. The
+  // general multiplier's adder tree was rebuilt by synthesis as a ripple chain
+  // that missed the clock in the whole design. The latency stays L_DOP.
+  logic signed [     32:0] doppler_delay_q [   DOP_DELAY];
+  logic        [DOP_W-1:0] doppler_sum_q;
+  logic        [DOP_W-1:0] doppler_carry_q;
+  logic        [DOP_W-1:0] doppler_csa     [DOP_LEVELS+1] [DOP_ROWS]  /* verilator split_var */;
+
+  // Delay the operand
+  always_ff @(posedge clk_i) begin
+    doppler_delay_q[0] <= doppler_x;
+    for (int s = 1; s < DOP_DELAY; s++) begin
+      doppler_delay_q[s] <= doppler_delay_q[s-1];
+    end
+  end
+
+  // Form a row for each digit, negative digits inverted
+  for (genvar n = 0; n < DOP_TERMS; n++) begin : g_doppler_term
+    localparam int unsigned SHIFT = digit_shift(n);
+    logic [DOP_W-1:0] term;
+
+    assign term = DOP_W'(doppler_delay_q[DOP_DELAY-1]) << SHIFT;
+    assign doppler_csa[0][n] = DOP_MINUS[SHIFT] ? ~term : term;
+  end
+
+  // Add one for each inverted row
+  assign doppler_csa[0][DOP_TERMS] = DOP_W'(count_digits(DOP_MINUS));
+
+  // Compress three rows into two, level by level
+  for (genvar l = 0; l < DOP_LEVELS; l++) begin : g_doppler_csa
+    localparam int unsigned GROUPS = dop_rows(l) / 3;
+    localparam int unsigned LEFT = dop_rows(l) % 3;
+
+    for (genvar g = 0; g < GROUPS; g++) begin : g_group
+      logic [DOP_W-1:0] a;
+      logic [DOP_W-1:0] b;
+      logic [DOP_W-1:0] c;
+
+      assign a = doppler_csa[l][3*g];
+      assign b = doppler_csa[l][3*g+1];
+      assign c = doppler_csa[l][3*g+2];
+      assign doppler_csa[l+1][2*g] = a ^ b ^ c;
+      assign doppler_csa[l+1][2*g+1] = ((a & b) | (a & c) | (b & c)) << 1;
+    end
+
+    for (genvar k = 0; k < LEFT; k++) begin : g_keep
+      assign doppler_csa[l+1][2*GROUPS+k] = doppler_csa[l][3*GROUPS+k];
+    end
+  end
+
+  // Register the two rows and add them
+  always_ff @(posedge clk_i) begin
+    doppler_sum_q   <= doppler_csa[DOP_LEVELS][0];
+    doppler_carry_q <= doppler_csa[DOP_LEVELS][1];
+  end
+
+  ctr_track_add #(
+      .WIDTH(DOP_W)
+  ) u_add_doppler (
+      .clk_i  (clk_i),
+      .a_i    (doppler_sum_q),
+      .b_i    (doppler_carry_q),
+      .carry_i(1'b0),
+      .sum_o  (doppler_product)
   );
 
   ctr_mult #(
