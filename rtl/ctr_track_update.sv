@@ -34,20 +34,32 @@ module ctr_track_update
   localparam int unsigned L_PRR = mult_latency(64, 32);
   localparam int unsigned L_RATE = mult_latency(32, 32);
 
-  // Signed digits of the Doppler constant, in non-adjacent form
-  localparam int unsigned DOP_W = 61;
-  localparam int unsigned DOP_DIGITS_W = 32;
+  // Constant scaling by shift and add
+  localparam int unsigned SCALES = 2;
+  localparam int unsigned SCALE_DOPPLER = 0;
+  localparam int unsigned SCALE_RATE = 1;
+  localparam int unsigned SCALE_W = 64;
+  localparam int unsigned DIGITS_W = 32;
 
-  typedef logic [DOP_DIGITS_W-1:0] digit_mask_t;
+  typedef logic [DIGITS_W-1:0] digit_mask_t;
 
-  function automatic digit_mask_t doppler_digits(bit negative);
+  function automatic int unsigned scale_constant(int unsigned scale);
+    return (scale == SCALE_RATE) ? C_RATE : C_DOPPLER;
+  endfunction
+
+  function automatic int unsigned scale_latency(int unsigned scale);
+    return (scale == SCALE_RATE) ? L_RATE : L_DOP;
+  endfunction
+
+  // Signed digits of a constant, in non-adjacent form
+  function automatic digit_mask_t constant_digits(int unsigned constant, bit negative);
     longint unsigned rest;
     digit_mask_t plus;
     digit_mask_t minus;
-    rest  = longint'(C_DOPPLER);
+    rest  = longint'(constant);
     plus  = '0;
     minus = '0;
-    for (int k = 0; k < DOP_DIGITS_W; k++) begin
+    for (int k = 0; k < DIGITS_W; k++) begin
       if (rest[0] && rest[1]) begin
         minus[k] = 1'b1;
         rest = rest + 1;
@@ -60,26 +72,23 @@ module ctr_track_update
     return negative ? minus : plus;
   endfunction
 
-  localparam digit_mask_t DOP_PLUS = doppler_digits(1'b0);
-  localparam digit_mask_t DOP_MINUS = doppler_digits(1'b1);
-
   function automatic int unsigned count_digits(digit_mask_t mask);
     int unsigned count;
     count = 0;
-    for (int k = 0; k < DOP_DIGITS_W; k++) begin
+    for (int k = 0; k < DIGITS_W; k++) begin
       count += int'(mask[k]);
     end
     return count;
   endfunction
 
   // Position of the nth nonzero digit
-  function automatic int unsigned digit_shift(int unsigned n);
+  function automatic int unsigned digit_shift(digit_mask_t mask, int unsigned n);
     int unsigned seen;
     int unsigned shift;
     seen  = 0;
     shift = 0;
-    for (int k = 0; k < DOP_DIGITS_W; k++) begin
-      if (DOP_PLUS[k] || DOP_MINUS[k]) begin
+    for (int k = 0; k < DIGITS_W; k++) begin
+      if (mask[k]) begin
         if (seen == n) begin
           shift = k;
         end
@@ -89,32 +98,26 @@ module ctr_track_update
     return shift;
   endfunction
 
-  localparam int unsigned DOP_TERMS = count_digits(DOP_PLUS | DOP_MINUS);
-  localparam int unsigned DOP_ROWS = DOP_TERMS + 1;
-
   // Rows left after each carry-save level
-  function automatic int unsigned dop_rows(int unsigned level);
+  function automatic int unsigned scale_rows(int unsigned first_rows, int unsigned level);
     int unsigned rows;
-    rows = DOP_ROWS;
+    rows = first_rows;
     for (int unsigned l = 0; l < level; l++) begin
       rows = rows - rows / 3;
     end
     return rows;
   endfunction
 
-  function automatic int unsigned dop_levels();
+  function automatic int unsigned scale_levels(int unsigned first_rows);
     int unsigned levels;
     levels = 0;
-    for (int unsigned l = 0; l < DOP_ROWS; l++) begin
-      if (dop_rows(l) > 2) begin
+    for (int unsigned l = 0; l < first_rows; l++) begin
+      if (scale_rows(first_rows, l) > 2) begin
         levels = l + 1;
       end
     end
     return levels;
   endfunction
-
-  localparam int unsigned DOP_LEVELS = dop_levels();
-  localparam int unsigned DOP_DELAY = L_DOP - 1 - ADD_LATENCY;
 
   // Measurement stages: stage s is computed from register s - 1, and a unit
   // started from register s delivers its output to stage s + latency + 1
@@ -155,8 +158,8 @@ module ctr_track_update
     $error("ctr_track_update: stage order broken");
   end
 
-  if (L_DOP < ADD_LATENCY + 2) begin : g_doppler_check
-    $error("ctr_track_update: Doppler scaling does not fit L_DOP");
+  if (L_DOP < ADD_LATENCY + 2 || L_RATE < ADD_LATENCY + 2) begin : g_scale_check
+    $error("ctr_track_update: constant scaling does not fit its latency");
   end
 
   logic         valid_q[LAST+1];
@@ -357,72 +360,91 @@ module ctr_track_update
       .p_o  (jerk_product)
   );
 
-  // Scale by the Doppler constant in shift and add
-  // The constant has few signed digits, so its rows are summed directly. The
+  // Scale the Doppler and rate operands by their constants in shift and add
+  // Each constant has few signed digits, so its rows are summed directly. The
   // general multiplier's adder tree was rebuilt by synthesis as a ripple chain
-  // that missed the clock in the whole design. The latency stays L_DOP.
-  logic signed [     32:0] doppler_delay_q [   DOP_DELAY];
-  logic        [DOP_W-1:0] doppler_sum_q;
-  logic        [DOP_W-1:0] doppler_carry_q;
-  logic        [DOP_W-1:0] doppler_csa     [DOP_LEVELS+1] [DOP_ROWS]  /* verilator split_var */;
+  // that missed the clock in the whole design. Each keeps its multiplier's
+  // latency, L_DOP or L_RATE.
+  logic signed [       32:0] scale_operand[SCALES];
+  logic        [SCALE_W-1:0] scale_product[SCALES];
 
-  // Delay the operand
-  always_ff @(posedge clk_i) begin
-    doppler_delay_q[0] <= doppler_x;
-    for (int s = 1; s < DOP_DELAY; s++) begin
-      doppler_delay_q[s] <= doppler_delay_q[s-1];
-    end
-  end
+  assign scale_operand[SCALE_DOPPLER] = doppler_x;
+  assign scale_operand[SCALE_RATE]    = 33'(tok_q[ST_RATEC].record_rate);
 
-  // Form a row for each digit, negative digits inverted
-  for (genvar n = 0; n < DOP_TERMS; n++) begin : g_doppler_term
-    localparam int unsigned SHIFT = digit_shift(n);
-    logic [DOP_W-1:0] term;
+  for (genvar u = 0; u < SCALES; u++) begin : g_scale
+    localparam digit_mask_t PLUS = constant_digits(scale_constant(u), 1'b0);
+    localparam digit_mask_t MINUS = constant_digits(scale_constant(u), 1'b1);
+    localparam int unsigned TERMS = count_digits(PLUS | MINUS);
+    localparam int unsigned ROWS = TERMS + 1;
+    localparam int unsigned LEVELS = scale_levels(ROWS);
+    localparam int unsigned DELAY = scale_latency(u) - 1 - ADD_LATENCY;
 
-    assign term = DOP_W'(doppler_delay_q[DOP_DELAY-1]) << SHIFT;
-    assign doppler_csa[0][n] = DOP_MINUS[SHIFT] ? ~term : term;
-  end
+    logic signed [       32:0] delay_q [   DELAY];
+    logic        [SCALE_W-1:0] sum_q;
+    logic        [SCALE_W-1:0] carry_q;
+    logic        [SCALE_W-1:0] csa     [LEVELS+1] [ROWS]  /* verilator split_var */;
 
-  // Add one for each inverted row
-  assign doppler_csa[0][DOP_TERMS] = DOP_W'(count_digits(DOP_MINUS));
-
-  // Compress three rows into two, level by level
-  for (genvar l = 0; l < DOP_LEVELS; l++) begin : g_doppler_csa
-    localparam int unsigned GROUPS = dop_rows(l) / 3;
-    localparam int unsigned LEFT = dop_rows(l) % 3;
-
-    for (genvar g = 0; g < GROUPS; g++) begin : g_group
-      logic [DOP_W-1:0] a;
-      logic [DOP_W-1:0] b;
-      logic [DOP_W-1:0] c;
-
-      assign a = doppler_csa[l][3*g];
-      assign b = doppler_csa[l][3*g+1];
-      assign c = doppler_csa[l][3*g+2];
-      assign doppler_csa[l+1][2*g] = a ^ b ^ c;
-      assign doppler_csa[l+1][2*g+1] = ((a & b) | (a & c) | (b & c)) << 1;
+    // Delay the operand
+    always_ff @(posedge clk_i) begin
+      delay_q[0] <= scale_operand[u];
+      for (int s = 1; s < DELAY; s++) begin
+        delay_q[s] <= delay_q[s-1];
+      end
     end
 
-    for (genvar k = 0; k < LEFT; k++) begin : g_keep
-      assign doppler_csa[l+1][2*GROUPS+k] = doppler_csa[l][3*GROUPS+k];
+    // Form a row for each digit, negative digits inverted
+    for (genvar n = 0; n < TERMS; n++) begin : g_term
+      localparam int unsigned SHIFT = digit_shift(PLUS | MINUS, n);
+      logic [SCALE_W-1:0] term;
+
+      assign term = SCALE_W'(delay_q[DELAY-1]) << SHIFT;
+      assign csa[0][n] = MINUS[SHIFT] ? ~term : term;
     end
+
+    // Add one for each inverted row
+    assign csa[0][TERMS] = SCALE_W'(count_digits(MINUS));
+
+    // Compress three rows into two, level by level
+    for (genvar l = 0; l < LEVELS; l++) begin : g_csa
+      localparam int unsigned GROUPS = scale_rows(ROWS, l) / 3;
+      localparam int unsigned LEFT = scale_rows(ROWS, l) % 3;
+
+      for (genvar g = 0; g < GROUPS; g++) begin : g_group
+        logic [SCALE_W-1:0] a;
+        logic [SCALE_W-1:0] b;
+        logic [SCALE_W-1:0] c;
+
+        assign a = csa[l][3*g];
+        assign b = csa[l][3*g+1];
+        assign c = csa[l][3*g+2];
+        assign csa[l+1][2*g] = a ^ b ^ c;
+        assign csa[l+1][2*g+1] = ((a & b) | (a & c) | (b & c)) << 1;
+      end
+
+      for (genvar k = 0; k < LEFT; k++) begin : g_keep
+        assign csa[l+1][2*GROUPS+k] = csa[l][3*GROUPS+k];
+      end
+    end
+
+    // Register the two rows and add them
+    always_ff @(posedge clk_i) begin
+      sum_q   <= csa[LEVELS][0];
+      carry_q <= csa[LEVELS][1];
+    end
+
+    ctr_track_add #(
+        .WIDTH(SCALE_W)
+    ) u_add (
+        .clk_i  (clk_i),
+        .a_i    (sum_q),
+        .b_i    (carry_q),
+        .carry_i(1'b0),
+        .sum_o  (scale_product[u])
+    );
   end
 
-  // Register the two rows and add them
-  always_ff @(posedge clk_i) begin
-    doppler_sum_q   <= doppler_csa[DOP_LEVELS][0];
-    doppler_carry_q <= doppler_csa[DOP_LEVELS][1];
-  end
-
-  ctr_track_add #(
-      .WIDTH(DOP_W)
-  ) u_add_doppler (
-      .clk_i  (clk_i),
-      .a_i    (doppler_sum_q),
-      .b_i    (doppler_carry_q),
-      .carry_i(1'b0),
-      .sum_o  (doppler_product)
-  );
+  assign doppler_product     = scale_product[SCALE_DOPPLER][60:0];
+  assign rate_record_product = scale_product[SCALE_RATE];
 
   ctr_mult #(
       .A_W          (STEP_W),
@@ -462,18 +484,6 @@ module ctr_track_update
 
   // Record rounding
   logic [63:0] doppler_round;
-
-  ctr_mult #(
-      .A_W          (32),
-      .B_W          (32),
-      .LATENCY      (L_RATE),
-      .SPLIT_PRODUCT(1'b1)
-  ) u_mult_rate_record (
-      .clk_i(clk_i),
-      .a_i  (tok_q[ST_RATEC].record_rate),
-      .b_i  (32'(C_RATE)),
-      .p_o  (rate_record_product)
-  );
 
   ctr_track_add #(
       .WIDTH(64)
