@@ -763,8 +763,8 @@ Enable and disable
 ------------------
 
 A channel is started when ``chan_cfg_i[c].enable`` is high, the channel is
-not running and has no window outstanding. The generation changes, ``seq``
-is 0, ``misses`` and ``hits`` are 0, and the state is *T* = 64
+not running, no stop is pending and no window is outstanding. The generation
+changes, ``seq`` is 0, ``misses`` and ``hits`` are 0, and the state is *T* = 64
 ``chan_cfg.start``, *F* = ``centre_freq`` × 2\ :sup:`16`, *W* =
 ``centre_rate``, *J* = 0. With ``warm`` = 0 the lock state is
 ``LOCK_ACQUIRING``, and with ``warm`` = 1 it is ``LOCK_PULL_IN``, so an almanac
@@ -798,6 +798,19 @@ pending hand-off is dropped, and if a window is outstanding
 ``abort_valid_o`` is pulsed for slot *c*. The outstanding window still yields
 its one record, with ``MISS_ABORTED`` when the abort reached it before it
 closed. A new enable waits until that record has been written.
+
+A stop is pending from the first cycle in which the enable is low while the
+channel is running or its start is in the datapath, until the stop has left
+the datapath. The enable can therefore be low for a single cycle and still
+stop the channel, even though the stop is taken only after the channel's
+own input has left. So a CTRL write of 0 followed by a write of 1 always gives
+one stop, with its abort and generation change, and then a new start after
+the aborted window's record. A pending stop waits for the channel's input in
+the datapath, for at most one result and two hand-offs of the channel that
+reach the head of their streams first, and for the inputs of the other
+channels ahead of it in the order below. It leaves the datapath within
+(``MAX_PASSES`` + 2 ``HANDOFF_PASSES`` + 2)(73 + 24) = 37,345 cycles of the
+first low cycle, and an assertion in the bank checks this bound.
 
 Order of inputs
 ---------------

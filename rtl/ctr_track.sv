@@ -60,6 +60,8 @@ module ctr_track
   logic        [NUM_CHANNELS-1:0] outstanding_q;
   logic        [NUM_CHANNELS-1:0] inflight_q;
   logic        [NUM_CHANNELS-1:0] pending_q;
+  logic        [NUM_CHANNELS-1:0] starting_q;
+  logic        [NUM_CHANNELS-1:0] stop_pending_q;
   lock_state_e [NUM_CHANNELS-1:0] lock_q;
   generation_t [NUM_CHANNELS-1:0] generation_q;
 
@@ -151,8 +153,9 @@ module ctr_track
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       start_request[c] = chan_cfg_i[c].enable && !running_q[c] && !outstanding_q[c] &&
+          !inflight_q[c] && !stop_pending_q[c];
+      stop_request[c] = (!chan_cfg_i[c].enable || stop_pending_q[c]) && running_q[c] &&
           !inflight_q[c];
-      stop_request[c] = !chan_cfg_i[c].enable && running_q[c] && !inflight_q[c];
     end
     start_any = |start_request;
     stop_any = |stop_request;
@@ -509,19 +512,32 @@ module ctr_track
   // Update the channel flags
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      running_q     <= '0;
-      outstanding_q <= '0;
-      inflight_q    <= '0;
-      pending_q     <= '0;
-      lock_q        <= {NUM_CHANNELS{LOCK_ACQUIRING}};
-      generation_q  <= '0;
+      running_q      <= '0;
+      outstanding_q  <= '0;
+      inflight_q     <= '0;
+      pending_q      <= '0;
+      starting_q     <= '0;
+      stop_pending_q <= '0;
+      lock_q         <= {NUM_CHANNELS{LOCK_ACQUIRING}};
+      generation_q   <= '0;
     end else begin
       if (take_new) begin
         inflight_q[take_channel] <= 1'b1;
         if (take_start) begin
           outstanding_q[take_channel] <= 1'b1;
+          starting_q[take_channel] <= 1'b1;
         end
       end
+
+      // Hold a disable until its stop has left
+      // The enable is a level that a CTRL write of 0 and then 1 can drop for a
+      // few cycles only, while the channel's token is still in the datapath.
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (!chan_cfg_i[c].enable && (running_q[c] || starting_q[c])) begin
+          stop_pending_q[c] <= 1'b1;
+        end
+      end
+
       if (finish) begin
         inflight_q[exit_channel] <= 1'b0;
         case (out_token.op)
@@ -536,12 +552,14 @@ module ctr_track
           end
           OP_START: begin
             running_q[exit_channel] <= 1'b1;
+            starting_q[exit_channel] <= 1'b0;
             lock_q[exit_channel] <= out_token.lock_final;
             generation_q[exit_channel] <= out_token.generation_new;
             pending_q[exit_channel] <= 1'b0;
           end
           OP_STOP: begin
             running_q[exit_channel] <= 1'b0;
+            stop_pending_q[exit_channel] <= 1'b0;
             lock_q[exit_channel] <= LOCK_ACQUIRING;
             generation_q[exit_channel] <= out_token.generation_new;
             pending_q[exit_channel] <= 1'b0;
@@ -622,6 +640,13 @@ module ctr_track
   localparam int unsigned PASS_CYCLES = 73;
   localparam int unsigned RESULT_HOLD_MAX = PASS_CYCLES * int'(HANDOFF_PASSES) + NUM_CHANNELS;
 
+  // Bound the wait of a disable
+  // A pending stop waits for the channel's own token, then for at most one result
+  // and two hand-offs of the channel already at the head of their streams, and
+  // every pass of these can be held by one input of each other channel.
+  localparam int unsigned STOP_HOLD_MAX = (PASS_CYCLES + NUM_CHANNELS) *
+      (int'(MAX_PASSES) + 2 * int'(HANDOFF_PASSES) + 2);
+
   // Keep the epoch of the last pass inside the token's lead field
   if (UPDATE_EPOCH + LEAD_STEP * int'(MAX_PASSES) >= 2 ** EPOCH_LEAD_W) begin : g_lead_check
     $error("ctr_track: the epoch lead of the last pass does not fit");
@@ -639,6 +664,22 @@ module ctr_track
       result_wait_q <= '0;
     end
   end
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_stop_wait
+    logic [15:0] stop_wait_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        stop_wait_q <= '0;
+      end else if (stop_pending_q[c]) begin
+        stop_wait_q <= stop_wait_q + 16'd1;
+      end else begin
+        stop_wait_q <= '0;
+      end
+    end
+
+    `CTR_ASSERT(stop_hold_a, 32'(stop_wait_q) <= STOP_HOLD_MAX)
+  end
 `endif
 
   // Invariants
@@ -655,6 +696,8 @@ module ctr_track
   `CTR_ASSERT(exit_channel_a, out_valid |-> 32'(exit_channel) < NUM_CHANNELS)
   `CTR_ASSERT(queue_bound_a, 32'(fifo_count) <= NUM_CHANNELS)
   `CTR_ASSERT(result_hold_a, 32'(result_wait_q) <= RESULT_HOLD_MAX)
+  `CTR_ASSERT(stop_start_a, take_start |-> !stop_pending_q[take_channel])
+  `CTR_ASSERT(stop_flags_a, (stop_pending_q & ~(running_q | starting_q)) == '0)
   `CTR_ASSERT_KNOWN(record_valid_known_a, record_valid_o)
   `CTR_ASSERT_KNOWN(open_valid_known_a, open_valid_o)
   // verilator lint_on SYNCASYNCNET

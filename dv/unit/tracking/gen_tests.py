@@ -102,6 +102,14 @@ class Scenario:
         elif not cfg.enable and ch.running:
             self.emit(self.bank.stop(c))
 
+    # CTRL enable alone, written at once
+    def ctrl(self, c, enable, wait=0):
+        self.stim.append("enable {:x} {:x}".format(c, enable))
+        self.active[c] = self.active[c].copy(enable=enable)
+        self.settle_enable(c)
+        if wait:
+            self.wait(wait)
+
     def wait(self, cycles):
         self.stim.append("wait {:x}".format(cycles))
 
@@ -471,6 +479,39 @@ def test_disable(seed, carrier_phase):
     sc.write_cfg(10, cfg10.copy(enable=0))
     sc.result(10, status=tm.CORR_OK)
     assert not sc.bank.ch[10].outstanding
+    return sc
+
+
+def test_disable_pulse(seed, carrier_phase):
+    """Enable dropped for six cycles and for one cycle while the start is still in
+    the datapath, and dropped for good."""
+    sc = start_scenario("disable_pulse", seed, carrier_phase)
+    period = 50_000
+    start = sc.now + 200_000
+
+    # Disable and enable again: one abort, then a restart after the aborted record
+    for c, low in [(0, 6), (1, 0)]:
+        sc.truth[c] = Truth(start, period, 1_500.0 * (c + 1), 0.0)
+        cfg = tracking_cfg(period, start, 1_500.0 * (c + 1), 0.0, owner=c)
+        sc.write_cfg(c, cfg, wait=20)
+        generation = sc.bank.ch[c].generation
+        sc.ctrl(c, 0, wait=low)
+        sc.ctrl(c, 1, wait=400)
+        assert sc.bank.ch[c].outstanding and not sc.bank.ch[c].running
+        sc.result(c, status=tm.CORR_ABORTED)
+        assert sc.records[-1]["miss_reason"] == tm.MISS_ABORTED
+        assert sc.bank.ch[c].generation == (generation + 2) & 15
+        assert sc.window[c]["seq"] == 0
+        for _ in range(3):
+            sc.result(c)
+        assert [r["seq"] for r in channel_records(sc, c)] == [0, 0, 1, 2]
+
+    # Disable that stays
+    sc.truth[2] = Truth(start, period, -2_000.0, 0.0)
+    sc.write_cfg(2, tracking_cfg(period, start, -2_000.0, 0.0, owner=2), wait=20)
+    sc.ctrl(2, 0, wait=400)
+    sc.result(2, status=tm.CORR_ABORTED)
+    assert not sc.bank.ch[2].outstanding and not sc.bank.ch[2].running
     return sc
 
 
@@ -1001,6 +1042,7 @@ TESTS = {
     "handoff": test_handoff,
     "cfg_epoch": test_cfg_epoch,
     "disable": test_disable,
+    "disable_pulse": test_disable_pulse,
     "back_to_back": test_back_to_back,
     "reset": test_reset,
     "random": test_random,

@@ -536,6 +536,12 @@ module tb_track;
       end
       case (command)
         "cfg": write_cfg(line);
+        "enable": begin
+          int unsigned channel;
+          void'($sscanf(line, "enable %h %h", channel, value));
+          @(negedge clk_i);
+          chan_cfg[channel].enable = value[0];
+        end
         "carrier": begin
           void'($sscanf(line, "carrier %h", value));
           carrier_freq = value;
