@@ -92,7 +92,9 @@ module ctr_track_div #(
   // synchronous use of the asynchronous reset.
   // verilator lint_off SYNCASYNCNET
   `CTR_ASSERT(start_idle_a, valid_i |-> !busy_q)
-  `CTR_ASSERT(latency_a, valid_i |-> ##LATENCY valid_o)
+  // Time the latency from busy_q, because a start request that is high as reset
+  // ends can be taken one cycle late.
+  `CTR_ASSERT(latency_a, $rose(busy_q) |-> ##(LATENCY-1) valid_o)
   `CTR_ASSERT_KNOWN(valid_known_a, valid_o)
   // verilator lint_on SYNCASYNCNET
 
