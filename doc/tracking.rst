@@ -722,6 +722,16 @@ rate centre. Each yields a record with ``MISS_ACQUIRING`` (or the miss reason
 of an aborted or unsettled window) and is offered on ``acq_window_o`` unless
 a hand-off is pending.
 
+The search centre of an acquiring channel is held within the Doppler range.
+When a propagation ends in ``LOCK_ACQUIRING``, *F'* is limited to
+±400,319,966,877 (40,000 × 2\ :sup:`48` / *fs*, rounded down, just under
+40 kHz) after the saturation above. A channel that lost lock with a nonzero
+rate therefore stops at the edge of the range instead of ramping on, and its
+window spacing stays within the range that ``PERIOD_MAX`` allows for. The
+limit also applies to the first window of a start, so a ``centre_freq``
+beyond 40 kHz is searched at 40 kHz. The propagation of a hand-off search is
+not limited.
+
 Hand-off
 --------
 

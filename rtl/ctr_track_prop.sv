@@ -440,6 +440,9 @@ module ctr_track_prop
       .sum_o  (start_freq)
   );
 
+  // Search centre limit, 40 kHz as a frequency word
+  localparam freq_t CENTRE_LIMIT = freq_t'((64'd40_000 << FREQ_W) / 64'(FS));
+
   // Stage logic
   always_comb begin
     for (int s = 1; s <= LAST; s++) begin
@@ -555,7 +558,24 @@ module ctr_track_prop
     // Frequency and phase advance
     tok_d[ST_ADV].freq_advance = (FREQ_W + 1)'(advance_product >>> 17);
     tok_d[ST_FSUM].freq_advanced = $signed(freq_advanced);
-    tok_d[ST_FNEXT].freq_next = limit50(tok_q[ST_FNEXT-1].freq_advanced);
+
+    // Hold an acquiring search centre within 40 kHz
+    // Without a limit the centre of a channel that lost lock keeps ramping with
+    // the centre rate, and the window spacing then leaves the range that the
+    // period limit is set for. A hand-off search is not limited.
+    begin
+      track_token_t t;
+      t = tok_q[ST_FNEXT-1];
+      tok_d[ST_FNEXT].freq_next = limit50(t.freq_advanced);
+      if (t.op != OP_HANDOFF && t.lock_final == LOCK_ACQUIRING) begin
+        if (t.freq_advanced > (FREQ_W + 2)'(CENTRE_LIMIT)) begin
+          tok_d[ST_FNEXT].freq_next = CENTRE_LIMIT;
+        end else if (t.freq_advanced < -(FREQ_W + 2)'(CENTRE_LIMIT)) begin
+          tok_d[ST_FNEXT].freq_next = -CENTRE_LIMIT;
+        end
+      end
+    end
+
     tok_d[ST_LINEAR].phase_linear = 52'(linear_product >>> 32);
     tok_d[ST_CUBE].phase_cubic = 52'(cube_product >>> 49);
     tok_d[ST_PHI].phi = $signed(phi);
@@ -651,12 +671,22 @@ module ctr_track_prop
   assign freq_check = valid_q[ST_FNEXT] && propagates(tok_q[ST_FNEXT]);
   assign advance_check = valid_q[ST_ADV-1] && propagates(tok_q[ST_ADV-1]);
 
+  // Acquiring search centres stay within the limit
+  logic  centre_check;
+  freq_t centre_next;
+
+  assign centre_check = valid_q[ST_FNEXT] && tok_q[ST_FNEXT].op != OP_HANDOFF &&
+      tok_q[ST_FNEXT].lock_final == LOCK_ACQUIRING;
+  assign centre_next = tok_q[ST_FNEXT].freq_next;
+
   `CTR_ASSERT(rate_next_sign_a,
               rate_check |-> tok_q[ST_RNEXT].rate_next[31] == tok_q[ST_RNEXT].rate_added[32])
   `CTR_ASSERT(
       freq_next_sign_a,
       freq_check |-> tok_q[ST_FNEXT].freq_next[FREQ_W-1] == tok_q[ST_FNEXT].freq_advanced[FREQ_W+1])
   `CTR_ASSERT(freq_advance_range_a, advance_check |-> advance_product[66] == advance_product[65])
+  `CTR_ASSERT(centre_limit_a,
+              centre_check |-> centre_next <= CENTRE_LIMIT && centre_next >= -CENTRE_LIMIT)
   // verilator lint_on SYNCASYNCNET
 
 endmodule

@@ -515,6 +515,22 @@ def test_disable_pulse(seed, carrier_phase):
     return sc
 
 
+def test_centre_limit(seed, carrier_phase):
+    """Acquiring search centres that ramp into the 40 kHz limit from either side."""
+    sc = start_scenario("centre_limit", seed, carrier_phase)
+    period = 200_000
+    for c, sign in [(4, 1), (5, -1)]:
+        cfg = tracking_cfg(period, 30_000 + 1_000 * c, sign * 39_990.0, sign * 400.0, warm=0,
+                           owner=c % 4)
+        sc.write_cfg(c, cfg)
+    for _ in range(8):
+        for c in (4, 5):
+            sc.result(c, status=tm.CORR_EMPTY)
+    assert sc.bank.ch[4].freq == tm.CENTRE_LIMIT
+    assert sc.bank.ch[5].freq == -tm.CENTRE_LIMIT
+    return sc
+
+
 def test_back_to_back(seed, carrier_phase):
     """All 24 channels with results back to back."""
     sc = start_scenario("back_to_back", seed, carrier_phase)
@@ -1043,6 +1059,7 @@ TESTS = {
     "cfg_epoch": test_cfg_epoch,
     "disable": test_disable,
     "disable_pulse": test_disable_pulse,
+    "centre_limit": test_centre_limit,
     "back_to_back": test_back_to_back,
     "reset": test_reset,
     "random": test_random,

@@ -127,6 +127,10 @@ class Channel:
         self.h_seq = 0
 
 
+# Limit of an acquiring search centre, 40 kHz in the 48-bit frequency word
+CENTRE_LIMIT = (40_000 << 48) // FS
+
+
 def propagate(toa, freq, rate, jerk, step, period, k):
     third = (jerk * 21845) >> 16
     cubic = rate + third
@@ -189,6 +193,8 @@ class Bank:
                 lock_final, pending_after, took = PULL_IN, False, True
             epoch = mask(first_epoch + LEAD_STEP * passes, 48)
             t2, f2, w2, j2 = propagate(toa, freq, rate, jerk, step, cfg.period, self.k)
+            if lock_final == ACQUIRING:
+                f2 = min(max(f2, -CENTRE_LIMIT), CENTRE_LIMIT)
             start, tn = place(t2, cfg.decim, cfg.offsets)
 
             # An offered window must settle by the start of its snapshot, with margin
