@@ -474,6 +474,12 @@ no result is reported. A search moved on under the same rules, or when its
 set is not held or the channel's active *R* differs from the set's. It is
 dropped and counts as finished for its set.
 
+A discard needs no credit and does not move the round-robin turn, so it
+removes only the head that was found to have moved on. A capture job that is
+queued while a stale search of the same client waits to be discarded stays in
+its queue until the search is dropped, and it is then served by the rules
+below.
+
 The engine is shared by deficit round robin with weights 1 to 8
 (``WEIGHT[c]``). Each client *c* has a signed deficit *D*\ :sub:`c`, 0 after
 reset.

@@ -129,10 +129,13 @@ module ctr_sched_dispatch
   client_t [NUM_CLIENTS-1:0] capture_owner;
   generation_t [NUM_CLIENTS-1:0] search_generation;
   client_t [NUM_CLIENTS-1:0] search_owner;
+  logic [NUM_CLIENTS-1:0] capture_stale;
+  logic [NUM_CLIENTS-1:0] search_stale;
   logic [NUM_CLIENTS-1:0] stale;
   logic [NUM_CLIENTS-1:0] eligible;
   logic [NUM_CLIENTS-1:0] backlogged_q;
   logic [NUM_CLIENTS-1:0] stale_q;
+  logic [NUM_CLIENTS-1:0] stale_capture_q;
   logic [NUM_CLIENTS-1:0] eligible_q;
   logic settle_q;
   logic discard;
@@ -142,6 +145,7 @@ module ctr_sched_dispatch
   client_t pick;
   client_t stale_pick;
   client_t serve_pick;
+  logic take_capture;
   logic handed;
   logic charge_apply;
   set_index_t set_index;
@@ -161,8 +165,8 @@ module ctr_sched_dispatch
   // Queue finished collections and searches per client
   for (genvar c = 0; c < NUM_CLIENTS; c++) begin : g_queue
     assign capture_push[c] = queue_push_i && queue_client_i == client_t'(c);
-    assign capture_pop[c]  = start && pick == client_t'(c) && capture_valid[c];
-    assign search_pop[c]   = start && pick == client_t'(c) && !capture_valid[c];
+    assign capture_pop[c]  = start && pick == client_t'(c) && take_capture;
+    assign search_pop[c]   = start && pick == client_t'(c) && !take_capture;
 
     ctr_fifo #(
         .WIDTH($bits(channel_t)),
@@ -201,24 +205,29 @@ module ctr_sched_dispatch
     assign capture_owner[c] = chan_owner_i[channel_entry(capture_head[c])];
     assign search_generation[c] = chan_generation_i[channel_entry(search_head[c].channel)];
     assign search_owner[c] = chan_owner_i[channel_entry(search_head[c].channel)];
-    assign stale[c] = capture_valid[c] ?
-        (capture_job[c].generation != capture_generation[c] || capture_owner[c] != client_t'(c)) :
-        (search_valid[c] &&
-         (search_head[c].generation != search_generation[c] || search_owner[c] != client_t'(c)));
+    assign capture_stale[c] = capture_job[c].generation != capture_generation[c] ||
+        capture_owner[c] != client_t'(c);
+    assign search_stale[c] = search_head[c].generation != search_generation[c] ||
+        search_owner[c] != client_t'(c);
+    assign stale[c] = capture_valid[c] ? capture_stale[c] : (search_valid[c] && search_stale[c]);
     assign eligible[c] = backlogged[c] && !stale[c] && deficit_q[c] > 0;
   end
 
   // Register the heads' state for the choice. A pop or a deficit change
   // blocks the next cycle's choice, so the registered state is never stale.
+  // A push is not blocked, so a discard pops the queue whose head was found
+  // stale, and not a capture job that arrived behind a stale search.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       backlogged_q <= '0;
       stale_q <= '0;
+      stale_capture_q <= '0;
       eligible_q <= '0;
       settle_q <= 1'b0;
     end else begin
       backlogged_q <= backlogged;
       stale_q <= stale;
+      stale_capture_q <= capture_valid;
       eligible_q <= eligible;
       settle_q <= start || replenish || correction_valid_q || charge_valid_q;
     end
@@ -244,6 +253,7 @@ module ctr_sched_dispatch
   assign serve = job_ready_i && (|eligible_q) && !correction_valid_q && !charge_valid_q;
   assign start = step_q == STEP_IDLE && !settle_q && (discard || serve);
   assign pick = discard ? stale_pick : serve_pick;
+  assign take_capture = discard ? stale_capture_q[stale_pick] : capture_valid[serve_pick];
   assign replenish = step_q == STEP_IDLE && !settle_q && !correction_valid_q && !charge_valid_q &&
       !discard && (|backlogged_q) && !(|eligible_q);
   assign handed = step_q == STEP_OFFER && job_ready_i;
@@ -339,11 +349,11 @@ module ctr_sched_dispatch
               last_client_q <= pick;
             end
             client_q <= pick;
-            search_q <= !capture_valid[pick];
+            search_q <= !take_capture;
             // Clear the entry for a capture job. The search queue's storage is not
             // reset, and the entry's set is reported in SET_RESULT.
-            search_entry_q <= capture_valid[pick] ? '0 : search_head[pick];
-            channel_q <= capture_valid[pick] ? capture_head[pick] : search_head[pick].channel;
+            search_entry_q <= take_capture ? '0 : search_head[pick];
+            channel_q <= take_capture ? capture_head[pick] : search_head[pick].channel;
             step_q <= STEP_CHECK;
           end
         end
@@ -472,6 +482,9 @@ module ctr_sched_dispatch
       QueuesHoldEveryChannelOnce,
       32'(capture_count[0]) + 32'(capture_count[1]) + 32'(capture_count[2]) + 32'(capture_count[3]) <= NUM_CHANNELS)
   `CTR_ASSERT(ServeOnlyWithCredit, !(start && !discard) || deficit_q[pick] > 0)
+  `CTR_ASSERT(
+      DiscardOnlyStaleHead,
+      !(start && discard) || (take_capture ? capture_valid[pick] && capture_stale[pick] : search_valid[pick] && search_stale[pick]))
   `CTR_ASSERT(OneChargeAtATime, !(handed && charge_valid_q))
   `CTR_ASSERT_HANDSHAKE(JobStable, job_valid_o, job_ready_i, job_o)
   `CTR_ASSERT_HANDSHAKE(FreeStable, free_valid_o, free_grant_i, free_o)
