@@ -182,7 +182,8 @@ module ctr_sched_dispatch_tb;
     rst_n = 1'b1;
     repeat (3) @(negedge clk);
 
-    // Keep dispatch busy offering a job of client 0
+    // Keep dispatch busy offering a job of client 0. A job starts only while the
+    // engine is ready, so ready is dropped once the job is being built.
     $display("discard_push: dispatch holds channel %0d of client %0d at the engine", BUSY_CHANNEL,
              BUSY_CLIENT);
     job_ready = 1'b1;
@@ -218,7 +219,7 @@ module ctr_sched_dispatch_tb;
     while (cycle < deadline && handed_log.size() < 2) @(negedge clk);
     repeat (4) @(negedge clk);
 
-    // The stale search goes first, then the capture job is served with credit
+    // Expect the stale search dropped first and the capture job served with credit
     check(handed_log.size() == 2, $sformatf("%0d jobs handed over, 2 expected", handed_log.size()));
     check(search_done_at >= 0, "the stale search was dropped");
     if (handed_log.size() == 2) begin
