@@ -676,3 +676,73 @@ the findings below. The reviewer ran no test.
      - Minor
      - The row reads + 96, as the interface and tracking chapters do.
      - This table
+
+Review of the RTL against the specification
+--------------------------------------------
+
+The RTL changed by the last two reviews' fixes was then read line by line
+against the chapters by a reviewer who had no part in it: the tracking bank
+(``ctr_track.sv``, ``ctr_track_update.sv``, ``ctr_track_prop.sv``,
+``ctr_track_div.sv`` and its adders), the scheduler's dispatch and capture
+(``ctr_sched_dispatch.sv``, ``ctr_sched_capture.sv``), the register pages
+and the acquisition butterfly (``ctr_fft_bf.sv``). The held offers, the
+update budget, the register pages and the butterfly held. The reviewer
+confirmed RV3-1 and RV3-3 with a probe simulation of the tracking bank and
+read the others from the text. The acquisition and correlator chapters,
+the verification, set and reservation parts of the scheduler and most of
+the window capture were not read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 22 8 34 30
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RV3-1
+     - A channel whose enable is written 0 and then 1 while one of its
+       tokens is in the tracking datapath (73 cycles per result, longer in
+       catch-up) is never stopped. It keeps its grid, sequence numbers and
+       generation, ignores the new ``START`` and keeps stale jobs and
+       hand-offs of the old generation.
+     - Serious
+     - The bank keeps a stop-pending flag per channel, set while a running
+       or starting channel has its enable low, and takes the stop when the
+       datapath frees. A start waits for it. An assertion bounds the wait
+       at 37,345 cycles.
+     - Unit test ``track_disable_pulse`` (failed before the fix)
+   * - RV3-2
+     - A search head found stale while dispatch is busy, with a capture job
+       of the same client pushed in the hand-over cycle, lets the discard
+       pop the capture job. The job runs without the credit check and the
+       round-robin turn does not move. The job is still charged, so only
+       the shares suffer.
+     - Minor
+     - A flag per client records which queue's head was judged stale, and
+       a discard pops that queue. The assertion ``DiscardOnlyStaleHead``
+       checks it.
+     - Unit test ``sched_discard_push`` (failed before the fix)
+   * - RV3-3
+     - An acquiring channel's search centre was not limited. After a loss
+       of lock it ramped with the rate centre without end, and beyond about
+       -53 kHz at ``PERIOD_MAX`` the windows are over 1 s apart, so every
+       collection restarts (the case of RV2-1 by another route).
+     - Minor
+     - The bank limits the next frequency of every acquiring window but a
+       hand-off search to 40 kHz, with an assertion. A ``CENTRE_FREQ``
+       beyond it is searched at the limit, as the register table says.
+     - Unit test ``track_centre_limit`` (failed before the fix)
+   * - RV3-4
+     - The divider's latency assertion failed falsely when the reset was
+       released on a clock edge, because the divider starts one cycle
+       after its request.
+     - Minor
+     - The check counts from the cycle the divider becomes busy.
+     - The reviewer's probe, not in the suite
+   * - RV3-5
+     - The RV-2 row gave ``OFFER_MARGIN`` as 512 samples.
+     - Minor
+     - The row reads 32 samples (512 cycles).
+     - This table

@@ -533,7 +533,8 @@ Offsets are from the channel window ``0x400 + 64 * n`` of the owner's page.
      - ``CENTRE_FREQ``
      - RW
      - Search centre as a signed NCO frequency word (28.125 MHz / 2\ :sup:`32`
-       per LSB). Reset 0.
+       per LSB). A centre beyond ±40 kHz (±6,108,397) is searched at 40 kHz
+       of the same sign. Reset 0.
    * - ``0x24``
      - ``CENTRE_RATE``
      - RW
@@ -597,7 +598,9 @@ of range. ``PERIOD`` has one field of 32 bits.
    * - ``CTRL``, ``PREAMBLE_LO``, ``PREAMBLE_HI``, ``START_LO``,
        ``START_HI``, ``CENTRE_FREQ``, ``CENTRE_RATE``, ``CFAR_THRESHOLD``,
        ``GAIN_TIME``, ``GAIN_FREQ``, ``GAIN_RATE``
-     - Always. Every value of every field is taken as written.
+     - Always. Every value of every field is taken as written. The tracking
+       bank limits the search centre that it forms from ``CENTRE_FREQ`` to
+       ±40 kHz.
    * - ``FORMAT``
      - The preamble length is 32 to 64 symbols, *R* is 64 to 256 and the
        offsets are 10 to 64. Fewer than 10 offsets would leave the
