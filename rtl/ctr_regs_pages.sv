@@ -51,6 +51,10 @@ module ctr_regs_pages
 );
 
   localparam int unsigned IRQ_W = 6;
+  localparam int unsigned POINTER_W = 32;
+  localparam int unsigned HALF_W = POINTER_W / 2;
+  localparam int unsigned BYTE_W = 8;
+  localparam int unsigned POINTER_BYTES = POINTER_W / BYTE_W;
 
   // Register offsets
   localparam logic [11:0] CLIENT_RING_HEAD = 12'h000;
@@ -143,18 +147,55 @@ module ctr_regs_pages
   assign peak_index = offset_i[5:3] + 3'd4;
   assign status_set = offset_i[3:2];
 
+  // Each compare is built from byte flags joined in a short tree, because
+  // a whole-word compare was built as one ripple chain of adder cells.
+  function automatic logic at_least(input logic [POINTER_W-1:0] left,
+                                    input logic [POINTER_W-1:0] right);
+    logic [POINTER_BYTES-1:0] greater;
+    logic [POINTER_BYTES-1:0] equal;
+    logic                     upper_greater;
+    logic                     upper_equal;
+    logic                     lower_at_least;
+
+    // Compare each byte
+    for (int unsigned b = 0; b < POINTER_BYTES; b++) begin
+      greater[b] = left[b*BYTE_W+:BYTE_W] > right[b*BYTE_W+:BYTE_W];
+      equal[b]   = left[b*BYTE_W+:BYTE_W] == right[b*BYTE_W+:BYTE_W];
+    end
+
+    // Join the byte flags
+    upper_greater  = greater[3] || equal[3] && greater[2];
+    upper_equal    = equal[3] && equal[2];
+    lower_at_least = greater[1] || equal[1] && (greater[0] || equal[0]);
+    return upper_greater || upper_equal && lower_at_least;
+  endfunction
+
   // Register each ring's head and occupancy
   // The head copy lags by one cycle and the occupancy by two. The head only
   // grows between enables, so a stale copy can refuse a tail write but never
   // admits a wrong one. The copy is zeroed in the first enabled cycle because
   // the ring clears its head only at the end of that cycle.
+  // The occupancy is subtracted in two halves, the upper one both with and
+  // without the borrow. The borrow comes from a compare tree rather than the
+  // lower subtraction to avoid a 32-bit ripple chain in one stage.
   logic [NUM_CLIENTS-1:0][31:0] head_d;
   logic [NUM_CLIENTS-1:0][31:0] occupancy_d;
+  logic [NUM_CLIENTS-1:0][HALF_W-1:0] occupancy_low;
+  logic [NUM_CLIENTS-1:0] occupancy_borrow;
+  logic [NUM_CLIENTS-1:0][HALF_W-1:0] occupancy_high;
+  logic [NUM_CLIENTS-1:0][HALF_W-1:0] occupancy_high_borrow;
 
   always_comb begin
     for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
       head_d[c] = ring_enable_q[c] && !ring_enable_last_q[c] ? '0 : ring_status_i[c].head;
-      occupancy_d[c] = head_q[c] - ring_tail_q[c];
+      occupancy_low[c] = head_q[c][HALF_W-1:0] - ring_tail_q[c][HALF_W-1:0];
+      occupancy_borrow[c] =
+          !at_least(POINTER_W'(head_q[c][HALF_W-1:0]), POINTER_W'(ring_tail_q[c][HALF_W-1:0]));
+      occupancy_high[c] = head_q[c][POINTER_W-1:HALF_W] - ring_tail_q[c][POINTER_W-1:HALF_W];
+      occupancy_high_borrow[c] = head_q[c][POINTER_W-1:HALF_W] + ~ring_tail_q[c][POINTER_W-1:HALF_W];
+      occupancy_d[c] = {
+        occupancy_borrow[c] ? occupancy_high_borrow[c] : occupancy_high[c], occupancy_low[c]
+      };
     end
   end
 
@@ -365,9 +406,9 @@ module ctr_regs_pages
       head_from_tail_q <= '0;
     end else if (decode_i) begin
       for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
-        tail_from_tail_q[c] <= wdata_i >= ring_tail_q[c];
-        tail_to_head_q[c]   <= wdata_i <= head_q[c];
-        head_from_tail_q[c] <= head_q[c] >= ring_tail_q[c];
+        tail_from_tail_q[c] <= at_least(wdata_i, ring_tail_q[c]);
+        tail_to_head_q[c]   <= at_least(head_q[c], wdata_i);
+        head_from_tail_q[c] <= at_least(head_q[c], ring_tail_q[c]);
       end
     end
   end
