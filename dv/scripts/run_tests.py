@@ -2,6 +2,7 @@
 """Run the simulation tests listed in a test list, in parallel."""
 
 import argparse
+import errno
 import hashlib
 import os
 import re
@@ -119,6 +120,21 @@ def longest_first(tests, durations):
     return sorted(tests, key=lambda t: -durations.get(t["name"], unknown))
 
 
+def free_space(path):
+    """Free space on the disk that holds path, for messages about a full disk."""
+    path = os.path.abspath(path)
+    while not os.path.exists(path):
+        path = os.path.dirname(path)
+    return f"{shutil.disk_usage(path).free / 1e9:.2f} GB free on the disk of {path}"
+
+
+def describe_error(error, path):
+    """Say so plainly when a write failed for lack of disk space."""
+    if isinstance(error, OSError) and error.errno == errno.ENOSPC:
+        return f"no space left on the device ({error}), {free_space(path)}"
+    return str(error)
+
+
 RANDOM_STATE = ""
 CPU_SECONDS = {}
 CPU_LOCK = threading.Lock()
@@ -200,7 +216,7 @@ def run_one(test, sim, out_root, cwd=None, cache=""):
     return test, True, f"{passed_count} checks passed, {cpu:.0f}s CPU", time.time() - start
 
 
-def run_all(tests, sim, out, jobs, cache, report):
+def run_all(tests, sim, out, jobs, cache, report, prune=True):
     """Run the tests, longest first, on jobs workers that each keep a simulator cache.
 
     Two runs that share a cache spoil each other's linked code and rebuild it,
@@ -211,12 +227,21 @@ def run_all(tests, sim, out, jobs, cache, report):
     finished link is several times faster than one that builds it, so the
     link left by the longest run of each image so far is copied aside, and a
     worker's first run of that image starts on a copy of it. A worker takes
-    the longest waiting test of an image it holds, if there is one."""
+    the longest waiting test of an image it holds, if there is one.
+
+    Unless prune is off, the image and link folders of an image are deleted
+    once its last run ends, a worker deletes the files of finished images
+    from its own folder before its next run, and a worker's folder goes when
+    the worker ends. A worker's folder is only pruned between its own runs
+    because the simulator may read the whole folder while it runs."""
     pending = list(tests)
     leads = {}
+    remaining = {}
     for test in sorted(tests, key=lambda t: DURATIONS.get(t["name"], 0.0)):
         test["key"] = image_key(test)
         leads.setdefault(test["key"], test)
+        remaining[test["key"]] = remaining.get(test["key"], 0) + 1
+    finished = set()
     number = {key: hashlib.sha1(key.encode()).hexdigest()[:12] for key in leads}
     ready = set() if cache else set(leads)
     home = {}
@@ -260,6 +285,22 @@ def run_all(tests, sim, out, jobs, cache, report):
                 copy(link, os.path.join(store, stem + ".link"))
                 kept[key] = seconds
 
+    def prune_image(key):
+        """Delete the image and link folders of an image that no queued run needs."""
+        for name in (f"image-{number[key]}", f"link-{number[key]}"):
+            path = shlex.split(cache.format(worker=name))[-1]
+            if os.path.isdir(path):
+                finished.update(stems(path))
+                shutil.rmtree(path, ignore_errors=True)
+
+    def prune_worker(name):
+        """Delete the files of finished images from an idle worker's folder."""
+        path = shlex.split(cache.format(worker=name))[-1]
+        if os.path.isdir(path):
+            for entry in os.listdir(path):
+                if entry.partition(".")[0] in finished:
+                    os.remove(os.path.join(path, entry))
+
     def seed(source, own, key):
         """Hard-link the image into a worker's folder, with a copy of the kept link."""
         store = folder(f"link-{number[key]}")
@@ -280,6 +321,9 @@ def run_all(tests, sim, out, jobs, cache, report):
                     if test is None:
                         lock.wait()
                 if test is None:
+                    if cache and prune:
+                        shutil.rmtree(shlex.split(cache.format(worker=f"w{worker}"))[-1],
+                                      ignore_errors=True)
                     return
                 pending.remove(test)
                 key = test["key"]
@@ -291,15 +335,21 @@ def run_all(tests, sim, out, jobs, cache, report):
                     name = first if home.get(key) == worker else f"w{worker}"
                     own, source = folder(name), folder(first)
                     if name != first:
+                        if prune:
+                            prune_worker(name)
                         seed(source, own, key)
                     option = cache.format(worker=name)
             try:
                 result = run_one(test, sim, out, cache=option)
             except Exception as error:  # pylint: disable=broad-except
-                result = (test, False, f"runner error: {error}", 0.0)
+                result = (test, False, f"runner error: {describe_error(error, out)}", 0.0)
             with lock:
                 report(*result)
-                if cache and not result[2].startswith(("wall-clock", "runner error", "preparation")):
+                remaining[key] -= 1
+                if cache and prune and remaining[key] == 0:
+                    prune_image(key)
+                elif cache and not result[2].startswith(("wall-clock", "runner error",
+                                                        "preparation")):
                     keep(own, key, result[3])
                 held.add(key)
                 ready.add(key)
@@ -332,6 +382,8 @@ def main():
                         help="simulator cache option, {worker} replaced by a folder name")
     parser.add_argument("--random-state", default="",
                         help="simulator options for a random initial state, {seed} replaced")
+    parser.add_argument("--keep-cache", action="store_true",
+                        help="keep every simulator image after its last run, for a later run")
     args = parser.parse_args()
     global RANDOM_STATE  # pylint: disable=global-statement
     RANDOM_STATE = args.random_state
@@ -383,7 +435,8 @@ def main():
                   f"{args.out}/{name}/sim.log", flush=True)
 
     started = time.time()
-    run_all(tests, args.sim, args.out, args.jobs, args.cache, report)
+    print(f"disk: {free_space(args.out)}", flush=True)
+    run_all(tests, args.sim, args.out, args.jobs, args.cache, report, not args.keep_cache)
 
     # Keep the times of tests that ran to the end beside the logs, and in the recorded list if asked
     os.makedirs(args.out, exist_ok=True)
@@ -410,5 +463,16 @@ def main():
     return 1 if failed else 0
 
 
+def guarded(entry, folder):
+    """Run entry, and end with a plain message when the disk fills."""
+    try:
+        return entry()
+    except OSError as error:
+        if error.errno != errno.ENOSPC:
+            raise
+        print(f"FAILED: {describe_error(error, folder)}", flush=True)
+        return 1
+
+
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(guarded(main, "."))
