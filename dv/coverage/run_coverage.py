@@ -9,6 +9,7 @@ import json
 import os
 import re
 import shlex
+import shutil
 import subprocess
 import sys
 import time
@@ -18,11 +19,14 @@ from concurrent.futures import ThreadPoolExecutor
 
 sys.dont_write_bytecode = True
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "scripts"))
-from run_tests import BUILD_PARAMS, SUMMARY, read_durations, select  # noqa: E402 pylint: disable=wrong-import-position
+from run_tests import (  # noqa: E402 pylint: disable=wrong-import-position
+    BUILD_PARAMS, SUMMARY, describe_error, free_space, guarded, read_durations, select)
 import verilate  # noqa: E402 pylint: disable=wrong-import-position
 
 COMPILE_PREFIXES = ("+incdir+", "+define+", "-G", "-D")
 ERROR_LINE = re.compile(r"%Error|Assertion failed")
+BUILD_KEPT = ("sim", "build.log", "command.txt")
+RUN_KEPT = ("sim.log", "prep.log", "coverage.dat")
 CPU_LINE = re.compile(r"Verilator: cpu ([0-9.]+) s on")
 
 
@@ -163,7 +167,25 @@ def build_one(args, key, test, build_args, slots, priority):
     if ok:
         with open(stamp, "w", encoding="utf-8") as handle:
             handle.write(shlex.join(command))
+        if not args.keep_objects:
+            prune(obj, BUILD_KEPT)
     return ok, binary, figures, False
+
+
+def prune(folder, kept):
+    """Delete all but the kept files of a folder; return the megabytes freed."""
+    freed = 0
+    for entry in os.scandir(folder):
+        if entry.name in kept:
+            continue
+        if entry.is_dir(follow_symlinks=False):
+            for root, _, names in os.walk(entry.path):
+                freed += sum(os.path.getsize(os.path.join(root, name)) for name in names)
+            shutil.rmtree(entry.path)
+        else:
+            freed += entry.stat(follow_symlinks=False).st_size
+            os.remove(entry.path)
+    return freed / 1e6
 
 
 # Run
@@ -243,9 +265,9 @@ def merge(args, files, target):
         result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                                 text=True, check=False)
     except OSError as error:
-        sys.exit(f"coverage merge could not run: {error}")
+        sys.exit(f"coverage merge could not run: {describe_error(error, target)}")
     if result.returncode != 0:
-        sys.exit(f"coverage merge failed: {result.stdout}")
+        sys.exit(f"coverage merge failed, {free_space(target)}: {result.stdout}")
     for written in (target + ".dat", target + ".info"):
         if not os.path.exists(written):
             sys.exit(f"coverage merge wrote no {written}")
@@ -495,11 +517,17 @@ def run_all(args, builds):
 
     def run_test(entry, test, out, run_args, binary):
         with slots.hold(1, -test["estimate"] if args.shortest_first else test["estimate"]):
-            if not entry["prepared"].get(test["name"], True) or (
-                    test["name"] not in entry["prepared"] and not prepare(test, out)):
-                passed, detail, seconds = False, f"preparation failed, log {out}/prep.log", 0.0
-            else:
-                passed, detail, seconds = run_one(test, binary, out, run_args)
+            try:
+                if not entry["prepared"].get(test["name"], True) or (
+                        test["name"] not in entry["prepared"] and not prepare(test, out)):
+                    passed, detail, seconds = False, f"preparation failed, log {out}/prep.log", 0.0
+                else:
+                    passed, detail, seconds = run_one(test, binary, out, run_args)
+            except OSError as error:
+                passed, detail, seconds = False, describe_error(error, out), 0.0
+        # Keep the logs and coverage data of a passed run, and all of a failed one
+        if passed and not args.keep_objects:
+            prune(out, RUN_KEPT)
         log(f"{'PASS' if passed else 'FAIL'} {test['name']} {detail} {seconds:.0f}s")
         with lock:
             results[test["name"]] = (passed, detail)
@@ -522,7 +550,9 @@ def run_all(args, builds):
             log(f"{'BUILT' if ok else 'BUILD FAILED'} {entry['key']} generated in "
                 f"{built.get('generate', 0):.0f}s ({built.get('generate_cpu', 0):.0f}s CPU), "
                 f"compiled on {built.get('jobs', 0)} jobs in {built.get('compile', 0):.0f}s "
-                f"({built.get('compile_cpu', 0):.0f}s CPU), {len(entry['tests'])} tests")
+                f"({built.get('compile_cpu', 0):.0f}s CPU), {len(entry['tests'])} tests"
+                + ("" if ok else f", log {args.out}/obj/{entry['key']}/build.log, "
+                   f"{free_space(args.out)}"))
             with lock:
                 figures["build:" + entry["key"]] = built.get("generate", 0) + built.get("compile", 0)
         runs = []
@@ -597,6 +627,10 @@ def main():
                              "cut short still holds the most tests")
     parser.add_argument("--report-only", action="store_true",
                         help="report from the coverage data of an earlier run")
+    parser.add_argument("--keep-objects", action="store_true",
+                        help="keep the compiled objects and generated C++ of each build, and "
+                             "every file of a passed run, instead of the executable, the logs "
+                             "and the coverage data alone")
     args = parser.parse_args()
     args.build_jobs = args.build_jobs or args.jobs
 
@@ -624,6 +658,7 @@ def main():
         test["unit"] = unit_of(test)
 
     results = {}
+    log(f"disk: {free_space(args.out)}")
     if not args.report_only:
         results = run_all(args, builds)
     if args.build_only:
@@ -717,4 +752,4 @@ def main():
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(guarded(main, "."))

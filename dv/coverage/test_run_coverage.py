@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Failure checks of the coverage runner"""
 
+import errno
 import os
 import subprocess
 import sys
@@ -115,12 +116,37 @@ def report_cases(folder, failures):
           result.returncode != 0 and "NOT RUN mult.plain" in result.stdout, failures)
 
 
+def disk_cases(folder, failures):
+    # Keep the executable, the logs and the coverage data, and nothing else
+    obj = os.path.join(folder, "obj")
+    os.makedirs(os.path.join(obj, "sub"))
+    for name in ("sim", "build.log", "command.txt", "Vtop.o", "Vtop__ALL.a", "Vtop.cpp",
+                 "Vtop__pch.h.fast.gch", os.path.join("sub", "x.o")):
+        with open(os.path.join(obj, name), "w", encoding="utf-8") as handle:
+            handle.write("x" * 10)
+    run_coverage.prune(obj, run_coverage.BUILD_KEPT)
+    check("build folder keeps the executable and its logs alone",
+          sorted(os.listdir(obj)) == sorted(run_coverage.BUILD_KEPT), failures)
+
+    # Name the free space when a write finds the disk full
+    full = OSError(errno.ENOSPC, "No space left on device")
+    detail = run_coverage.describe_error(full, folder)
+    check(f"full disk is named with its free space ({detail})",
+          "no space left" in detail and "GB free" in detail, failures)
+
+    def write():
+        raise full
+    check("full disk ends the run with exit 1", run_coverage.guarded(write, folder) == 1,
+          failures)
+
+
 def main():
     failures = []
     with tempfile.TemporaryDirectory() as folder:
         run_cases(folder, failures)
         parse_cases(folder, failures)
         report_cases(folder, failures)
+        disk_cases(folder, failures)
     print(f"{len(failures)} failed" if failures else "all checks passed")
     return 1 if failures else 0
 
