@@ -39,8 +39,35 @@ def apply_fault(row, target):
     return True
 
 
-def run_mutant(row, tests, sim, out_root):
+def run_mutant(row, tests, sim, out_root, keep=False):
+    """Run one fault; unless keep is set, delete the copy when it ends."""
     work = os.path.abspath(os.path.join(out_root, row["id"]))
+    outcome = None
+    try:
+        outcome = test_and_judge(row, tests, sim, work)
+    finally:
+        if not keep:
+            prune(work, row["test"], outcome is not None and outcome[1] == "killed")
+    return outcome
+
+
+def prune(work, test, killed):
+    """Delete the copied tree, and all but the log of a killed fault's run."""
+    for folder in ("rtl", "dv"):
+        shutil.rmtree(os.path.join(work, folder), ignore_errors=True)
+    run = os.path.join(work, "run", test)
+    if killed and os.path.isdir(run):
+        for entry in os.listdir(run):
+            path = os.path.join(run, entry)
+            if entry == "sim.log":
+                continue
+            if os.path.isdir(path):
+                shutil.rmtree(path)
+            else:
+                os.remove(path)
+
+
+def test_and_judge(row, tests, sim, work):
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
     for folder in ("rtl", "dv"):
@@ -79,6 +106,8 @@ def main():
     parser.add_argument("--units", default="", help="comma-separated units to run, all if empty")
     parser.add_argument("--random-state", default="",
                         help="simulator options for a random initial state, {seed} replaced")
+    parser.add_argument("--keep", action="store_true",
+                        help="keep each fault's copy of the tree after its run")
     args = parser.parse_args()
     run_tests.RANDOM_STATE = args.random_state
 
@@ -102,14 +131,17 @@ def main():
     durations = run_tests.read_durations(args.durations)
     rows.sort(key=lambda r: -durations.get(r["test"], float("inf")))
     print(f"running {len(rows)} mutants on {args.jobs} jobs, longest test first", flush=True)
+    print(f"disk: {run_tests.free_space(args.out)}", flush=True)
     killed = survived = other = known = 0
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_mutant, r, tests, args.sim, args.out): r for r in rows}
+        futures = {pool.submit(run_mutant, r, tests, args.sim, args.out, args.keep): r
+                   for r in rows}
         for future in as_completed(futures):
             try:
                 row, outcome, detail = future.result()
             except Exception as error:  # pylint: disable=broad-except
-                row, outcome, detail = futures[future], "error", f"runner error: {error}"
+                row, outcome, detail = (futures[future], "error",
+                                        f"runner error: {run_tests.describe_error(error, args.out)}")
             print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {outcome}: {detail}",
                   flush=True)
             if outcome == "killed":
@@ -128,4 +160,4 @@ def main():
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(run_tests.guarded(main, "."))
