@@ -39,16 +39,27 @@ FORMAL_JOBS ?= $(JOBS)
 CI_STAGES = "lint elab test-model formal" \
   "test-sim mutant-proofs coverage-prebuild" \
   "coverage mutants"
+# Free disk that a clean run needs, above its peak use of the build folder
+CI_DISK_GB ?= 4
 CI_LOAD = $$(cut -d" " -f1-3 /proc/loadavg 2>/dev/null || echo unknown)
+CI_FREE = $$(df -h --output=avail . 2>/dev/null | tail -1 | tr -d " " || echo unknown)
 CI_STEP = TIMEFORMAT="ci: $$0 took %0R s wall, %0U s user and %0S s system CPU"; \
   time $$1 --no-print-directory -j$(JOBS) $$0; code=$$?; \
-  echo "ci: $$0 ended at $$(date -u +%T), load average $(CI_LOAD)"; \
-  [ $$code -eq 0 ] || { echo "ci: $$0 FAILED"; exit 1; }
+  echo "ci: $$0 ended at $$(date -u +%T), load average $(CI_LOAD), $(CI_FREE) free on the disk"; \
+  [ $$code -eq 0 ] || { echo "ci: $$0 FAILED with $(CI_FREE) free on the disk"; exit 1; }
 ci:
 	@rm -f $(BUILD)/test/summary.txt; mkdir -p $(BUILD); failed=0; start=$$(date +%s); \
 	echo "ci: $$(nproc) cores, JOBS=$(JOBS), commit $$(git rev-parse --short HEAD 2>/dev/null || echo unknown)"; \
+	df -h .; \
+	free=$$(df -k --output=avail . | tail -1 | tr -d " "); \
+	case "$$free" in ''|*[!0-9]*) echo "ci: FAILED, the free disk space could not be read"; exit 1;; esac; \
+	if [ "$$free" -lt $$(( $(CI_DISK_GB) * 1024 * 1024 )) ]; then \
+	  echo "ci: FAILED, $$(( free / 1024 )) MB free on the disk, and the run needs $(CI_DISK_GB) GB"; \
+	  exit 1; \
+	fi; \
 	for stage in $(CI_STAGES); do \
 	  echo "ci: $$stage, side by side, from $$(date -u +%T) at load average $(CI_LOAD)"; \
+	  df -h .; \
 	  pids=""; \
 	  for step in $$stage; do \
 	    bash -c '$(CI_STEP)' $$step "$(MAKE)" & pids="$$pids $$!"; \
@@ -56,7 +67,11 @@ ci:
 	  for pid in $$pids; do wait $$pid || failed=1; done; \
 	done; \
 	echo "ci: $$(( $$(date +%s) - start )) s in all, $$([ $$failed -eq 0 ] && echo passed || echo failed)"; \
-	times > $(BUILD)/ci_times.txt; echo "ci: user and system CPU of every step: $$(tail -1 $(BUILD)/ci_times.txt)"; \
+	if times > $(BUILD)/ci_times.txt; then \
+	  echo "ci: user and system CPU of every step: $$(tail -1 $(BUILD)/ci_times.txt)"; \
+	else \
+	  echo "ci: FAILED to write $(BUILD)/ci_times.txt, $(CI_FREE) free on the disk"; failed=1; \
+	fi; \
 	echo "ci: simulations of make test-sim"; \
 	cat $(BUILD)/test/summary.txt || { echo "ci: no summary of make test-sim"; failed=1; }; \
 	exit $$failed
@@ -101,9 +116,13 @@ test-model:
 	@echo "test: reference model self-tests"
 	cd dv/model && $(PYTHON) -m pytest -q tests
 
-# RECORD=1 keeps this run's times in dv/tests/durations.txt
+# RECORD=1 keeps this run's times in dv/tests/durations.txt. The runners delete
+# simulator images, compiled objects and copies once nothing queued reads them,
+# and KEEP_INTERMEDIATE=1 keeps them for a later run.
+KEEP_INTERMEDIATE ?=
 RUN_TESTS = $(PYTHON) dv/scripts/run_tests.py --sim "$(SIM_RUN)" --cache "$(SIM_CACHE)" \
-  --random-state "$(SIM_RANDOM_STATE)" --jobs $(JOBS) --only "$(ONLY)" $(if $(RECORD),--record)
+  --random-state "$(SIM_RANDOM_STATE)" --jobs $(JOBS) --only "$(ONLY)" $(if $(RECORD),--record) \
+  $(if $(KEEP_INTERMEDIATE),--keep-cache)
 test-sim:
 	@echo "test: unit tests and the CI set of top-level tests"
 	$(RUN_TESTS) --out $(BUILD)/test $(TEST_LISTS)
@@ -162,7 +181,8 @@ load-verilator:
 # killed by its first failed check, so SIM_STOP_AT_FAILURE ends the run there.
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --sim "$(SIM_RUN) $(SIM_STOP_AT_FAILURE)" --out $(BUILD)/mutants \
-	  --random-state "$(SIM_RANDOM_STATE)" --jobs $(JOBS) dv/mutants/mutants.tsv
+	  --random-state "$(SIM_RANDOM_STATE)" --jobs $(JOBS) $(if $(KEEP_INTERMEDIATE),--keep) \
+	  dv/mutants/mutants.tsv
 
 # Equivalence proofs of the faults that no test can catch, beside the
 # simulations in CI, MUTANT_PROOF_JOBS of them at once. The longest took
@@ -187,9 +207,11 @@ COVERAGE_LISTS ?= dv/tests/unit.txt dv/tests/tests.txt:$(COVERAGE_TOP)
 COVERAGE_BUILD_JOBS ?= $(JOBS)
 coverage:
 	@echo 'coverage: Verilator on $(COVERAGE_LISTS), floor 90% of lines and branches'
+	$(if $(BUILD_ONLY),,$(PYTHON) dv/coverage/test_run_coverage.py)
 	$(PYTHON) dv/coverage/run_coverage.py --verilator $(VERILATOR) --out $(BUILD)/coverage \
 	  --jobs $(JOBS) --build-jobs $(COVERAGE_BUILD_JOBS) --only "$(ONLY)" \
 	  $(if $(RECORD),--record) $(if $(BUILD_ONLY),--build-only) \
+	  $(if $(KEEP_INTERMEDIATE),--keep-objects) \
 	  $(foreach list,$(COVERAGE_LISTS),'$(list)')
 
 # The top-level coverage builds alone, at a lower priority, for make ci
