@@ -232,8 +232,8 @@ def run_all(tests, sim, out, jobs, cache, report, prune=True):
     Unless prune is off, the image and link folders of an image are deleted
     once its last run ends, a worker deletes the files of finished images
     from its own folder before its next run, and a worker's folder goes when
-    the worker ends. A worker's folder is only pruned between its own runs
-    because the simulator may read the whole folder while it runs."""
+    the worker ends. A worker's folder is only pruned between its own runs,
+    to avoid deleting files under a running simulator."""
     pending = list(tests)
     leads = {}
     remaining = {}
