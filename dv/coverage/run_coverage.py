@@ -3,6 +3,7 @@
 
 import argparse
 import contextlib
+import hashlib
 import heapq
 import itertools
 import json
@@ -157,12 +158,16 @@ def build_one(args, key, test, build_args, slots, priority):
         with slots.hold(1, priority):
             ok, figures["generate"], figures["generate_cpu"] = verilate.generate(command, handle)
         if ok:
+            with slots.hold(1, priority):
+                library_wall, library_cpu = runtime_library(args, obj, test["top"], handle)
             # Compile at -O1, because gcc at Verilator's default -Os spent over ten minutes on
             # single files of this design's generated C++ where -O1 took seconds
             with slots.hold(args.build_jobs, priority) as granted:
                 figures["jobs"] = granted
                 ok, figures["compile"], figures["compile_cpu"] = verilate.compile_model(
                     obj, test["top"], granted, args.opt_fast, args.plain_mb, handle)
+            figures["compile"] += library_wall
+            figures["compile_cpu"] += library_cpu
     ok = ok and os.path.exists(binary)
     if ok:
         with open(stamp, "w", encoding="utf-8") as handle:
@@ -170,6 +175,76 @@ def build_one(args, key, test, build_args, slots, priority):
         if not args.keep_objects:
             prune(obj, BUILD_KEPT)
     return ok, binary, figures, False
+
+
+RUNTIME_LOCK = threading.Lock()
+RUNTIME_BUSY = {}
+
+
+def runtime_library(args, obj, top, log_handle):
+    """Put the Verilator run-time library objects into a build folder before its compile.
+
+    Every testbench compiles the same run-time library (about 22 CPU seconds),
+    so the first build compiles it into a store named by a hash of its compile
+    commands, the compiler's version and the library's sources, and the others
+    copy it from there. Return the wall and CPU seconds spent here."""
+    makefile = f"V{top}.mk"
+
+    def ask(*targets):
+        result = subprocess.run(["make", "-C", obj, "-f", makefile, "--no-print-directory",
+                                 *targets], stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                text=True, check=False)
+        return result.stdout if result.returncode == 0 else None
+
+    listing = ask("-s", "debug-make")
+    names = []
+    for line in (listing or "").splitlines():
+        if line.startswith(("VM_GLOBAL_FAST:", "VM_GLOBAL_SLOW:")):
+            names += [name + ".o" for name in line.split(":", 1)[1].split()]
+    for name in names:
+        if os.path.exists(os.path.join(obj, name)):
+            os.remove(os.path.join(obj, name))
+    commands = ask("-n", *names) if names else None
+    compiler = subprocess.run(["c++", "--version"], stdout=subprocess.PIPE,
+                              stderr=subprocess.STDOUT, text=True, check=False).stdout
+    if not commands or not compiler:
+        log_handle.write("runtime: library objects not listed, compiled with the model\n")
+        return 0.0, 0.0
+    sources = re.findall(r"\S+\.cpp", commands)
+    stamp = commands + compiler + "".join(
+        f"{path} {os.path.getmtime(path)} {os.path.getsize(path)}\n" for path in sources
+        if os.path.exists(path))
+    store = os.path.join(args.out, "runtime", hashlib.sha1(stamp.encode()).hexdigest()[:16])
+
+    # Compile once per store; builds that need it meanwhile wait here
+    with RUNTIME_LOCK:
+        busy = RUNTIME_BUSY.setdefault(store, threading.Lock())
+    with busy:
+        if not all(os.path.exists(os.path.join(store, name)) for name in names):
+            code, wall, cpu = verilate.run_timed(
+                ["make", "-C", obj, "-f", makefile, "--no-print-directory", *names], log_handle)
+            if code != 0:
+                log_handle.write("runtime: library objects failed, compiled with the model\n")
+                return wall, cpu
+            part = f"{store}.part"
+            shutil.rmtree(part, ignore_errors=True)
+            os.makedirs(part)
+            for name in names:
+                shutil.copyfile(os.path.join(obj, name), os.path.join(part, name))
+            shutil.rmtree(store, ignore_errors=True)
+            os.rename(part, store)
+            log_handle.write(f"runtime: {' '.join(names)} compiled in {wall:.0f}s "
+                             f"({cpu:.0f}s CPU), kept in {store}\n")
+            return wall, cpu
+
+    # Date the copies after the generated makefile, on which make has them depend
+    now = time.time()
+    for name in names:
+        shutil.copyfile(os.path.join(store, name), os.path.join(obj, name))
+        os.utime(os.path.join(obj, name), (now, now))
+    log_handle.write(f"runtime: {' '.join(names)} copied from {store}\n")
+    log_handle.flush()
+    return 0.0, 0.0
 
 
 def prune(folder, kept):
