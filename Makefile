@@ -39,8 +39,9 @@ FORMAL_JOBS ?= $(JOBS)
 CI_STAGES = "lint elab test-model formal" \
   "test-sim mutant-proofs coverage-prebuild" \
   "coverage mutants"
-# Free disk that a clean run needs, above its peak use of the build folder
-CI_DISK_GB ?= 4
+# Free disk that make ci asks for at its start, from a clean run's largest
+# build folder (tools/README.rst)
+CI_DISK_GB ?= 6
 CI_LOAD = $$(cut -d" " -f1-3 /proc/loadavg 2>/dev/null || echo unknown)
 CI_FREE = $$(df -h --output=avail . 2>/dev/null | tail -1 | tr -d " " || echo unknown)
 CI_STEP = TIMEFORMAT="ci: $$0 took %0R s wall, %0U s user and %0S s system CPU"; \
