@@ -919,6 +919,28 @@ window. The correlator's tracking-first reservation is proved by ``make
 formal`` and tested by the unit test ``sched_reserve``, and the engine
 shares are measured by ``make fairness`` outside CI.
 
+Disk use
+--------
+
+The runners delete what no later step reads, so a clean ``make ci`` needs
+little free disk. The test runner deletes a simulator image, its kept link
+and the workers' copies of both once the last queued test of that image has
+ended, and each worker's cache folder when the worker has no test left. The
+coverage runner keeps the executable, ``build.log`` and ``command.txt`` of each
+Verilator build, so that a later run still finds the build up to date, and
+deletes its objects, archives, generated C++ and precompiled headers. Of each
+passed coverage run it keeps ``sim.log``, ``prep.log`` and ``coverage.dat``,
+and of a failed run every file. A deliberate fault's copy of ``rtl`` and
+``dv`` is deleted when its run ends, and only the log of a killed fault is
+kept. To keep all of these for a later run, set ``KEEP_INTERMEDIATE=1``.
+
+``make ci`` prints ``df -h .`` at its start and at the start of each stage,
+and the end line of each step gives the free space. It fails at once when
+less than ``CI_DISK_GB`` (6 GB) is free. When a write finds the disk full, the
+runner stops with ``no space left on the device`` and the free space, and the
+step's ``FAILED`` line names the free space as well. ``tools/README.rst``
+gives the size of ``build`` measured during a clean ``.ci/run``.
+
 Lint
 ----
 
