@@ -17,6 +17,7 @@ LEAD_STEP = 5
 OFFER_MARGIN = 32
 C_DOPPLER = 109_863_281
 C_RATE = 184_172_677
+CENTRE_LIMIT = 400_319_966_877
 TOA_MASK = (1 << 54) - 1
 WIN_TRACK = 0
 WIN_EMPTY = 1
@@ -58,14 +59,19 @@ class Prediction:
     J: int
 
 
-def propagate(state, step, k_const):
+def propagate(state, step, k_const, acquiring=False):
     W, J, F, T = state.W, state.J, state.F, state.T
     a = W + ((J * 21845) >> 16)
     phi = ((F * step) >> 32) + ((a * step * step) >> 49)
     d = (phi * k_const) >> 42
+    frequency = saturate(F + (((2 * W + J) * step) >> 17), 48)
+
+    # Hold the search centre of a propagation that ends acquiring within 40 kHz
+    if acquiring:
+        frequency = max(-CENTRE_LIMIT, min(CENTRE_LIMIT, frequency))
     return Prediction(
         T=(T + 64 * step - d) & TOA_MASK,
-        F=saturate(F + (((2 * W + J) * step) >> 17), 48),
+        F=frequency,
         W=sat32(W + J) if step != 0 else W,
         J=J,
     )
@@ -177,7 +183,7 @@ class TrackingBank:
                 chan.pending_handoff = None
                 handoff_taken = True
             else:
-                state = propagate(state, cfg.period, self.k_const)
+                state = propagate(state, cfg.period, self.k_const, acquiring=chan.lock == LOCK_ACQUIRING)
         acquiring = chan.lock == LOCK_ACQUIRING
         plan = WindowPlan(
             seq=(seq + passes) & 0xFFFFFFFF, start=start, epoch=window_epoch, length=cfg.offsets + 255,
@@ -210,8 +216,9 @@ class TrackingBank:
         chan.hits = 0
         chan.lock = LOCK_PULL_IN if warm else LOCK_ACQUIRING
         chan.pending_handoff = None
-        chan.state = Prediction(T=(64 * cfg.start) & TOA_MASK, F=wrap(cfg.centre_freq << 16, 48),
-                                W=cfg.centre_rate, J=0)
+        initial = Prediction(T=(64 * cfg.start) & TOA_MASK, F=wrap(cfg.centre_freq << 16, 48), W=cfg.centre_rate,
+                             J=0)
+        chan.state = propagate(initial, 0, self.k_const, acquiring=not warm)
         chan.state, chan.window = self._next_window(chan, cfg, owner, chan.state, now + LEAD, 0, now)
         chan.seq = chan.window.seq
         chan.window.retuned = False
@@ -322,7 +329,7 @@ class TrackingBank:
             chan.hits = 0
             chan.pending_handoff = None
         else:
-            state = propagate(state, cfg.period, self.k_const)
+            state = propagate(state, cfg.period, self.k_const, acquiring=chan.lock == LOCK_ACQUIRING)
         chan.state, chan.window = self._next_window(chan, cfg, owner, state, epoch, chan.seq + 1, close.close_time)
         chan.seq = chan.window.seq
         chan.window.handoff = take_handoff or chan.window.handoff

@@ -424,3 +424,157 @@ def test_handoff_search_ends_after_handoff_passes():
         assert (seq is not None) == accepted, periods
         if accepted:
             assert seq == window.seq + 1
+
+
+def test_acquiring_propagation_holds_the_centre():
+    print("tracking: a propagation that ends acquiring limits F to +-40 kHz after the saturation, others do not")
+    from ctr_model.tracking import CENTRE_LIMIT
+    assert CENTRE_LIMIT == (40_000 << 48) // 28_125_000
+    k_const = carrier_constant(1_600_000_000)
+    for sign in (1, -1):
+        for offset in (-6, -5, 0, 1 << 40):
+            # Step F by exactly 5 words, a rate of 5 << 16 over one sample
+            state = Prediction(T=0, F=sign * (CENTRE_LIMIT + offset), W=sign * (5 << 16), J=0)
+            free = propagate(state, 1, k_const)
+            assert free.F == state.F + sign * 5
+            held = sign * min(CENTRE_LIMIT, CENTRE_LIMIT + offset + 5)
+            assert propagate(state, 1, k_const, acquiring=True) == replace(free, F=held)
+        top = (1 << 47) - 1 if sign > 0 else -(1 << 47)
+        assert propagate(Prediction(T=0, F=top, W=0, J=0), 0, k_const, acquiring=True).F == sign * CENTRE_LIMIT
+        assert propagate(Prediction(T=0, F=top, W=0, J=0), 0, k_const).F == top
+
+
+def test_lost_lock_centre_ramps_into_the_limit():
+    print("tracking: after a loss of lock the search centre ramps with the rate centre and stops at +-40 kHz")
+    from ctr_model.constants import LOCK_ACQUIRING, hz_per_s_to_rate_word
+    from ctr_model.correlator import CORR_EMPTY
+    from ctr_model.tracking import CENTRE_LIMIT, TrackingBank
+    period = 2_812_500
+    for sign in (1, -1):
+        bank = TrackingBank()
+        cfg = ChannelConfig(decim=64, offsets=16, period=period, start=100_000, miss_limit=1,
+                            centre_freq=sign * hz_to_freq_word(35_000),
+                            centre_rate=sign * hz_per_s_to_rate_word(20_000))
+        window = bank.enable(0, cfg, 0, True, 1000)
+        chan = bank.channels[0]
+
+        # Lose lock on the first miss, then miss every acquiring window
+        centres = []
+        for _ in range(6):
+            before = chan.state
+            _, window = bank.process(_Result(CORR_EMPTY), _Close(window, window.start + 2000), cfg, 0, False)
+            assert chan.lock == LOCK_ACQUIRING and window.offered and not window.unsettled
+            free = propagate(before, period, bank.k_const)
+            assert chan.state == replace(free, F=max(-CENTRE_LIMIT, min(CENTRE_LIMIT, free.F)))
+            centres.append(chan.state.F)
+
+            # Form the window's NCO frequency and centre from the held frequency
+            start, f_epoch, f_start = plan_window(chan.state, cfg, window.epoch)
+            assert (window.start, window.nco_freq, window.centre_freq) == (start, f_epoch, f_start)
+            assert window.nco_rate == window.centre_rate == cfg.centre_rate
+        assert [abs(value) < CENTRE_LIMIT for value in centres] == [True, True, False, False, False, False]
+        assert centres[2:] == [sign * CENTRE_LIMIT] * 4
+
+        # Report the held centre in the next acquiring record
+        record, _ = bank.process(_Result(CORR_EMPTY), _Close(window, window.start + 2000), cfg, 0, False)
+        assert record.doppler_mhz == doppler_mhz((sign * CENTRE_LIMIT) >> 16)
+
+
+def test_cold_start_beyond_the_limit_is_searched_at_the_limit():
+    print("tracking: a cold start or an acquiring retune with a centre beyond 40 kHz searches at the limit")
+    from ctr_model.constants import LOCK_ACQUIRING, MISS_ACQUIRING, hz_per_s_to_rate_word
+    from ctr_model.correlator import CORR_EMPTY
+    from ctr_model.tracking import CENTRE_LIMIT, TrackingBank, wrap
+    edge = CENTRE_LIMIT >> 16
+    beyond = hz_to_freq_word(45_000)
+    for word, held in ((edge, edge << 16), (edge + 1, CENTRE_LIMIT), (beyond, CENTRE_LIMIT),
+                       ((1 << 31) - 1, CENTRE_LIMIT), (-edge, -edge << 16), (-edge - 1, -CENTRE_LIMIT),
+                       (-beyond, -CENTRE_LIMIT), (-(1 << 31), -CENTRE_LIMIT)):
+        cfg = ChannelConfig(decim=64, offsets=16, period=100_000, start=200_000, centre_freq=word)
+        bank = TrackingBank()
+        window = bank.enable(0, cfg, 1, False, 1000)
+        assert bank.channels[0].state.F == held, word
+        assert window.offered and window.centre_freq == window.nco_freq == wrap(held >> 16, 32)
+
+        # Keep the centre of a warm start, which is not acquiring
+        bank = TrackingBank()
+        bank.enable(0, cfg, 1, True, 1000)
+        assert bank.channels[0].state.F == word << 16
+
+    # Hold the windows of a start that cannot settle, with the rate ramping outwards
+    for sign in (1, -1):
+        cfg = ChannelConfig(decim=64, offsets=16, period=100_000, start=100_000, centre_freq=sign * beyond,
+                            centre_rate=sign * hz_per_s_to_rate_word(400))
+        bank = TrackingBank()
+        window = bank.enable(0, cfg, 1, False, 370_000)
+        assert window.seq == 3 and len(bank.unsettled) == 3
+        for record in bank.unsettled:
+            assert record.miss_reason == MISS_ACQUIRING
+            assert record.doppler_mhz == doppler_mhz((sign * CENTRE_LIMIT) >> 16)
+        assert bank.channels[0].state.F == sign * CENTRE_LIMIT
+
+        # Retune the acquiring channel beyond the limit on the other side
+        retuned = replace(cfg, centre_freq=-sign * beyond, centre_rate=0)
+        _, window = bank.process(_Result(CORR_EMPTY), _Close(window, window.start + 2000), retuned, 1, True)
+        assert bank.channels[0].lock == LOCK_ACQUIRING and window.retuned
+        assert bank.channels[0].state.F == -sign * CENTRE_LIMIT
+        assert window.centre_freq == wrap((-sign * CENTRE_LIMIT) >> 16, 32)
+
+
+def test_tracking_and_coasting_channels_pass_the_limit():
+    print("tracking: tracking and coasting channels ramp past 40 kHz, and a loss of lock there takes the limit")
+    from ctr_model.constants import LOCK_ACQUIRING, LOCK_COASTING, LOCK_PULL_IN, LOCK_TRACKING, hz_per_s_to_rate_word
+    from ctr_model.correlator import CORR_EMPTY, CORR_OK
+    from ctr_model.tracking import CENTRE_LIMIT, TrackingBank
+    period = 2_812_500
+    for sign in (1, -1):
+        bank = TrackingBank()
+        cfg = ChannelConfig(decim=64, offsets=16, period=period, start=100_000, miss_limit=0, lock_threshold=0,
+                            centre_freq=sign * hz_to_freq_word(37_000),
+                            centre_rate=sign * hz_per_s_to_rate_word(20_000))
+        window = bank.enable(0, cfg, 0, True, 1000)
+        chan = bank.channels[0]
+
+        # Measure noiseless windows, then miss some, and follow the free propagation throughout
+        steps = ((CORR_OK, LOCK_PULL_IN), (CORR_OK, LOCK_TRACKING), (CORR_OK, LOCK_TRACKING),
+                 (CORR_EMPTY, LOCK_COASTING), (CORR_EMPTY, LOCK_COASTING))
+        for status, lock in steps:
+            before = chan.state
+            result = _Result(status)
+            result.toa = before.T
+            _, window = bank.process(result, _Close(window, window.start + 2000), cfg, 0, False)
+            assert chan.lock == lock and not window.offered
+            assert chan.state == propagate(before, period, bank.k_const)
+        assert sign * chan.state.F > CENTRE_LIMIT + (4_000 << 48) // 28_125_000
+        assert chan.misses == 2
+
+        # Lose lock beyond the limit, so the next centre comes back to it
+        lost = replace(cfg, miss_limit=3)
+        before = chan.state
+        _, window = bank.process(_Result(CORR_EMPTY), _Close(window, window.start + 2000), lost, 0, False)
+        assert chan.lock == LOCK_ACQUIRING and window.offered
+        assert chan.state == replace(propagate(before, period, bank.k_const), F=sign * CENTRE_LIMIT)
+
+
+def test_handoff_search_is_not_limited():
+    print("tracking: a hand-off beyond 40 kHz keeps its frequency in the search and in the window it opens")
+    from ctr_model.constants import LOCK_PULL_IN, UPDATE_EPOCH
+    from ctr_model.correlator import CORR_EMPTY
+    from ctr_model.tracking import CENTRE_LIMIT, TrackingBank
+    period, decim = 32768, 64
+    cfg = ChannelConfig(decim=decim, offsets=16, period=period, start=400_000_000)
+    for sign in (1, -1):
+        bank = TrackingBank()
+        window = bank.enable(0, cfg, 0, False, 1000)
+        chan = bank.channels[0]
+        outstanding = chan.state.T >> 6
+        toa = 64 * (outstanding - 3 * period)
+        handoff_time = outstanding + period - 8 * decim - UPDATE_EPOCH - 20 * decim - 100
+        freq = sign * hz_to_freq_word(45_000)
+        assert bank.handoff(0, chan.generation, handoff_time, toa, freq, 0, cfg) == window.seq + 1
+        assert chan.pending_handoff.F == freq << 16
+
+        # Take the hand-off at the next window, in pull-in and unlimited
+        _, window = bank.process(_Result(CORR_EMPTY), _Close(window, window.start + 2000), cfg, 0, False)
+        assert chan.lock == LOCK_PULL_IN and window.handoff and not window.offered
+        assert chan.state.F == freq << 16 and sign * chan.state.F > CENTRE_LIMIT
