@@ -714,6 +714,11 @@ to the design bit for bit:
   clamp of the threshold by a smaller ring,
 * the limits of *F* and *W* in propagation and of *F*, *W*, *J* and the rate
   and jerk corrections in a measurement, on both sides,
+* the search-centre limit of an acquiring channel on both sides, reached by
+  a centre that ramps with its rate after a loss of lock, by a cold start and
+  a retune with ``CENTRE_FREQ`` beyond 40 kHz and by the windows of a start
+  that cannot settle, and left alone by a warm start, a tracking or coasting
+  channel and a hand-off search,
 * the guard rows against the largest row shift of any bin inside the Doppler
   limit over a 3 s span at 1.5 GHz, for every *R* from 64 to 256,
 * the hand-off window that the specification's bound would give to the
