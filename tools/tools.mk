@@ -4,7 +4,8 @@
 # One simulation thread a run: parallel runs of the test list use the cores,
 # and a lone top-level run was faster single-threaded too
 SIM_RUN ?= poppy sim --threads 1
-# Compiled images kept between runs, a folder for each runner worker
+# Compiled images, a folder for each runner worker, deleted after their last
+# queued test unless KEEP_INTERMEDIATE=1
 SIM_CACHE ?= --cache $(abspath $(BUILD))/sim-cache/{worker}
 SIM_RANDOM_STATE ?= --two-state=random:{seed} --two-state-module {module}
 # End a run at its first error, for the deliberate faults
