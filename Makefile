@@ -21,6 +21,8 @@ PARAMS_reduced := COMBINE_EN=0 CARRIER_PHASE_EN=0
 TEST_LISTS := dv/tests/unit.txt dv/tests/tests.txt:set=ci
 REGRESS_LISTS := dv/tests/tests.txt
 ONLY ?=
+# Comma-separated deliberate fault ids for make mutants, all if empty
+MUTANTS ?=
 
 .PHONY: gate-sim coverage-prebuild
 .PHONY: all ci lint elab test test-model test-sim regress accuracy detection fairness load load-verilator mutants \
@@ -183,7 +185,7 @@ load-verilator:
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --sim "$(SIM_RUN) $(SIM_STOP_AT_FAILURE)" --out $(BUILD)/mutants \
 	  --random-state "$(SIM_RANDOM_STATE)" --jobs $(JOBS) $(if $(KEEP_INTERMEDIATE),--keep) \
-	  dv/mutants/mutants.tsv
+	  $(if $(MUTANTS),--ids $(MUTANTS)) dv/mutants/mutants.tsv
 
 # Equivalence proofs of the faults that no test can catch, beside the
 # simulations in CI, MUTANT_PROOF_JOBS of them at once. The longest took

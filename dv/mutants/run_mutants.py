@@ -104,6 +104,7 @@ def main():
     parser.add_argument("--durations", default="dv/tests/durations.txt",
                         help="recorded seconds per test, to start the longest first")
     parser.add_argument("--units", default="", help="comma-separated units to run, all if empty")
+    parser.add_argument("--ids", default="", help="comma-separated fault ids to run, all if empty")
     parser.add_argument("--random-state", default="",
                         help="simulator options for a random initial state, {seed} replaced")
     parser.add_argument("--keep", action="store_true",
@@ -118,6 +119,12 @@ def main():
     if args.units:
         wanted = set(args.units.split(","))
         rows = [r for r in rows if r["unit"] in wanted]
+    if args.ids:
+        wanted = set(args.ids.split(","))
+        rows = [r for r in rows if r["id"] in wanted]
+    if not rows:
+        print("FAILED: no deliberate fault selected")
+        return 1
     settled = [r for r in rows if r.get("verdict") and not r["verdict"].startswith("open")]
     rows = [r for r in rows if not r.get("verdict") or r["verdict"].startswith("open")]
     for row in settled:

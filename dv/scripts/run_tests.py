@@ -393,6 +393,9 @@ def main():
         tests += select(spec)
     if args.only:
         tests = [t for t in tests if re.search(args.only, t["name"])]
+    if not tests:
+        print(f"FAILED: no test selected by the lists {' '.join(args.lists)} and --only '{args.only}'")
+        return 1
     known = read_known(args.known)
     durations = read_durations(args.durations)
     DURATIONS.update(durations)
