@@ -378,9 +378,11 @@ the same input sample.
        allows. A write of ``PERIOD_MAX`` + 1 before the start must be
        refused and leave ``PERIOD_MAX`` (``regs_limits`` checks both edges
        of the range). The testbench predicts the window grid with the
-       tracking bank's propagation, which gives windows 28,124,754 to
-       28,124,769 samples apart, under the 1 s after which a collection
-       restarts. The first job must take the snapshots of windows 0 to 3
+       tracking bank's propagation. The rate centre carries the centre past
+       -40 kHz after window 0, so the bank holds it at the limit of the
+       tracking bank chapter from window 1 on, and the prediction does the
+       same. This gives windows 28,124,753 to 28,124,754 samples apart, under
+       the 1 s after which a collection restarts. The first job must take the snapshots of windows 0 to 3
        after exactly four captures, each first sample within *R* of its
        snapshot start and equal to it plus the grid offset, and its result
        must be reported as not found. ``OFFER_SKIPS`` of every client stays

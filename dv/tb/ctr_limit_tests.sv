@@ -32,6 +32,9 @@ function automatic longint saturate(input logic signed [127:0] value, input int 
   return longint'(value);
 endfunction
 
+// Limit of an acquiring search centre, 40 kHz as a 48-bit frequency word
+localparam longint CENTRE_LIMIT = longint'((64'd40_000 << 48) / INPUT_RATE);
+
 // Move the grid on by one step as the predictor does, with no jerk
 function automatic grid_state_t propagate_grid(input grid_state_t state, input longint unsigned step,
                                                input longint factor);
@@ -51,6 +54,10 @@ function automatic grid_state_t propagate_grid(input grid_state_t state, input l
   toa = toa + 64 * span - delay;
   next.toa = longint'(toa) & ((64'd1 << TOA_W) - 1);
   next.freq = saturate(freq + ((2 * rate * span) >>> 17), 48);
+
+  // Hold the acquiring centre within 40 kHz
+  if (next.freq > CENTRE_LIMIT) next.freq = CENTRE_LIMIT;
+  if (next.freq < -CENTRE_LIMIT) next.freq = -CENTRE_LIMIT;
   next.rate = state.rate;
   return next;
 endfunction

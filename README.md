@@ -37,7 +37,9 @@ a 64-bit AXI4 write master.
   third-order carrier-aided predictor whose state and corrections saturate at
   their ranges, with its own jerk gain and gains set by pole placement, lock
   states, loss of lock with a re-acquisition grid that follows the last
-  prediction, and NCO updates at an exact update epoch.
+  prediction, an acquiring search centre held within ±40 kHz, a disable
+  that is held until the channel's stop is taken, and NCO updates at an
+  exact update epoch.
 - Acquisition engine with partial matched filters and 16-point FFTs over 16
   segments, a 64-offset by 256-bin map per burst, a multi-burst ramp combine
   over up to four bursts and 17 rate hypotheses, guard rows that cover
@@ -48,7 +50,8 @@ a 64-bit AXI4 write master.
   deficit round robin of the engine, generation checks on every job and
   hand-off. A multi-burst collection holds its next offer until the open
   capture closes, so it captures consecutive windows, and each client's
-  skipped offers are counted in ``OFFER_SKIPS``.
+  skipped offers are counted in ``OFFER_SKIPS``. A job found stale at the
+  head of a queue is dropped from that queue alone.
 - Measurement DMA with 24-record queues per client, per-client write IDs,
   drop counting that never stalls tracking, bus-error stop of one ring and a
   draining disable.
