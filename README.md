@@ -165,21 +165,34 @@ not used.
 
 | Tree | Worst slack | Failing end points | Cells | Area (µm²) | Macros |
 |---|---|---|---|---|---|
-| Before this round of timing changes | -148.3 ps | 5 | 1,522,728 | 386,387 | 471 |
+| Before the last two rounds of timing changes | -148.3 ps | 5 | 1,522,728 | 386,387 | 471 |
 | With the multiplier, channelizer and scheduler timing changes | -84.2 ps | 38 | 1,521,344 | 386,486 | 471 |
+| With the DMA pick, ring capacity and tracking constant scaling (`6f3f704`) | -3.5 ps | 1 | 1,476,080 | 414,791 | 471 |
+| This tree's RTL, with the split register-page compares (`27ada8f`) | +62.0 ps | 0 | 1,479,794 | 414,915 | 471 |
 
-The worst paths after the changes are in three units: the tracking bank's
-Doppler multiplier tree (`u_track.u_update.u_mult_doppler.tree_q[1][0][36]`
-to `tree_q[2][0][60..62]`, -84.2 to -12.5 ps), where synthesis rebuilt the
-written-out prefix add as a chain of about 17 AND-OR cells; the DMA's
-`m_axi_bvalid_i` input to the read address pins of the four queue macros
-(-82.6 ps, 740 ps of input delay and one adder cell driving four macro
-pins); and the register block's `ring_size_q` to `ring_threshold_q` of the
-client pages (-19.3 ps at 31 end points). The scheduler's snapshot epoch
-subtraction and the channelizer's CIC gain multiplier, which failed before,
-now meet the clock (+115.0 ps and +124.6 ps). Unedited cones move by 50 to
-150 ps between whole runs. Units alone: scheduler +205.7 ps (`make
-synth-ctr_scheduler`), tracking bank +92.5 ps (`make synth-ctr_track`).
+On this tree's RTL every end point meets the clock at the slow corner. The
+ten worst are in the acquisition engine's ramp combine (`u_combine.term_q`
+and `pair_q` to `pair_q` and `tree_value_q` of rows 6, 7, 10, 11, 12 and
+13, +62.0 to +99.5 ps) and the channelizer NCO's phase step
+(`u_nco.s2_apply_q` to `s3_phase_next_q[31]`, +77.0 ps). By unit the worst
+slack is: acquisition engine +62.0, channelizer +77.0, tracking bank
++101.1, DMA +118.2, scheduler +122.2, correlator +144.8, window capture
++158.8, register block +316.9 ps. The 10% of the period aimed at (222 ps)
+is not in hand in seven units. The synthesis report's layout estimate, which
+adds wire load and clock latency, puts the combine's path at -81.3 ps: its
+32-bit pair adds were built as a ripple chain of full-adder cells.
+
+The changes since the -84.2 ps run: the tracking bank scales by its two
+constants (Doppler and record rate) with shift-and-add rows at the old
+latency instead of general multipliers; the DMA picks its next client from
+a flag that ignores the current cycle's write response, so
+`m_axi_bvalid_i` no longer reaches the queue macros' read address; the
+register block decodes each ring's capacity when its size is written; the
+register pages build their 32-bit head and tail compares from byte flags
+and subtract the occupancy in halves. The first whole run after the first
+three gave -3.5 ps at one end point (`u_regs.u_pages.head_q` to
+`head_from_tail_q`, a 40-cell ripple compare), which the split compares
+fixed. Unedited cones still move by tens of picoseconds between whole runs.
 
 ### Layout
 
@@ -308,11 +321,11 @@ built, with its reason.
   `case_combine_edge_rows.default` and
   `case_handoff_behind_engine_job.default` have expected records that
   changed with the held continuations and have not been simulated since.
-- Timing: the whole design misses 450 MHz by 84.2 ps at 38 end points
-  after three closure rounds (figures above): the tracking bank's Doppler
-  multiplier tree, the DMA's `m_axi_bvalid_i` to the queue macros' read
-  address, and the register pages' ring threshold. No unit has the aimed 10%
-  of the period in hand. Unedited cones move by 50 to 150 ps between runs.
+- Timing: the whole design meets 450 MHz at the slow corner in synthesis
+  (+62.0 ps, `make synth` on `27ada8f`), but the aimed 10% of the period is
+  not in hand in seven units, and the synthesis report's layout estimate
+  puts the acquisition engine's ramp combine at -81.3 ps, where its pair
+  adds were built as a ripple chain. The whole design has not been placed.
 - Layout: five units (`ctr_dma`, `ctr_wmem`, `ctr_regs`, `ctr_wcapture`,
   `ctr_scheduler`) are laid out on this tree, `ctr_regs` before its
   `PERIOD_MAX` constant changed; the channelizer, correlator, tracking bank
@@ -340,11 +353,6 @@ built, with its reason.
   anew; runs of `case_capture_behind_tracking_load`, `case_track_warm` and
   `case_sched_cold_quota.reduced` ran into their wall-clock limits that way
   on the loaded machine.
-- `sample_count_wrap` no longer runs a collection across the sample time
-  wrap, because its two-burst job now takes two consecutive windows and
-  ends before the wrap.
-- No top-level test runs an acquisition at `PERIOD_MAX`; the limit rests on
-  the review's arithmetic (RV2-1) and `regs_limits`.
 - With fewer than 64 offsets, consecutive captures of a collection need a
   window spacing of at least (356 + 2G) × R + 302 samples; below it a
   collection captures every other window (RV2-2, `doc/scheduler.rst`).
