@@ -359,6 +359,15 @@ built, with its reason.
 - The model refuses to predict an offer whose snapshot epoch lies within 600
   samples of the offer, so the cold-start `START_LO` limit with
   `OFFER_MARGIN` is checked by the model's self-tests only.
+- The tracking bank's bound on a held stop (37,345 cycles) is asserted in
+  simulation only, and no test drives a stop into a catch-up or a hand-off
+  search. A warm start with a centre beyond ±40 kHz is tracked from that
+  centre, because the limit applies to acquiring channels only.
+- A capture job pushed in the cycle before a dispatch serve start is served
+  in place of the search that was judged eligible; if that capture job has
+  gone stale it is freed in a serve turn, which moves the round-robin turn
+  without a charge. The window capture's reservation request and done
+  exchange has no bound assertion.
 - Per-burst timing from one burst is 4.6 times the Cramér-Rao bound at
   40 dB-Hz and 3.2 times at 45 dB-Hz in both models (`make accuracy`). At
   these C/N0 the error comes from noise peaks chosen over the true peak.
