@@ -403,7 +403,7 @@ Load run
 
 ``make load`` runs outside CI. It plays noise to all 24 channels, six per
 client, each tracked with a lock threshold of 0 dB-Hz and zero loop gains,
-so every window is measured and its grid stays on the programmed period. The
+so every window is measured and no measurement moves the window grid. The
 first channel of each client starts cold with a retained set armed, and its
 first four-burst, 17-hypothesis job fills the set. From then on every client
 keeps eight searches of its set queued, which saturates the engine, and one
@@ -439,10 +439,9 @@ each client is never restarted. The run takes one simulation per weight set
        that filled its set, so it is not counted. The target is 20 ms. The
        log names the first window of every restart, and the summary gives
        the offset of each capture job's last close on that grid for each
-       channel, and flags a channel with more than one. In the 125 ms run of
-       ``make load`` the offsets of the 20 restarted channels spread from
-       21,705 to 21,757 samples, and channels 0, 6 and 12 each had two
-       offsets 6 or 7 samples apart, which is not explained yet.
+       channel, and flags a channel with more than one. A channel restarted
+       twice in the run normally has two offsets, which is expected (see
+       below).
 
 ``build/load/load.txt`` holds the figures of each weight set and the
 simulated cycles per second. A run with a shorter window than 100 ms says
@@ -460,6 +459,72 @@ simulator can take hours to run, so ``make load-verilator`` builds the same
 testbench with Verilator on ``LOAD_THREADS`` threads (3 by default) and runs
 the weight sets one after the other. ``tools/README.rst`` gives the speed of
 each.
+
+Last-close offsets
+~~~~~~~~~~~~~~~~~~
+
+The offset of a capture job's last close depends on the sample *f* of the
+restart's first window modulo 64. Every snapshot slot decimates by *R* = 64
+from sample 0 after reset, and no slot is flushed in the run, because every
+channel has the same *R*. Each slot therefore completes its outputs on
+samples that are 63 modulo 64, and so is every ``close_time``. A snapshot's
+first sample is the first output at or after the start that it asked for,
+which is the grid offset of 0 to 63 samples that the scheduler keeps for each
+burst. A cold channel starts with a centre frequency and rate of 0, so the
+carrier-aided term of its predicted advance is zero while it acquires, and
+each window starts exactly one period (32,768 samples, a multiple of 64)
+after the one before. The last close of a job on windows 0 to 3 is
+therefore 21,759 - (*f* mod 64) samples after *f* + 3 × 32,768, and a
+channel that is restarted twice gets two offsets up to 63 samples apart
+unless both of its *f* are equal modulo 64. The grid check of the summary
+expects one offset for each channel, so it flags such a channel although
+nothing is wrong.
+
+Scheduler saturation run
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make fairness`` measures the engine shares on the scheduler alone, in its
+unit testbench (``dv/unit/scheduler``) with behavioural models of the
+correlator, the acquisition engine and the tracking bank. Its 24 channels,
+six per client, have a period of 36,000 samples, and every client keeps six
+searches of its retained set queued. The engine model takes a fixed time for
+each job, given by the job's guard rows and hypotheses. In each window of
+45,000,000 cycles (100 ms) the testbench counts the engine's busy cycles by
+client and checks that:
+
+* every client's share is within 5% of its weight over the sum of the
+  weights,
+* no client is ever without a queued job,
+* the latest finish of a tracking window after its close is within 25
+  correlator jobs of 2,049 cycles (51,225 cycles), the wait of a window that
+  closes with the 23 others and one verification job, and within the
+  update epoch of 65,536 cycles.
+
+``FAIRNESS_WEIGHTS`` (1:1:1:1, 1:2:3:4 and 1:8:8:8 by default) and
+``FAIRNESS_WINDOWS`` (2) choose the runs. Every weight set runs on both
+builds, two simulations at a time, and the summary is written to
+``build/fairness/fairness.txt``.
+
+On commit ``3cabdef``, ``make fairness FAIRNESS_WINDOWS=2
+FAIRNESS_WEIGHTS="1:1:1:1 1:8:8:8"`` passed on both builds. The engine was
+busy in every cycle of every window. The two builds gave the same figures
+to the cycle, and the same count of verification jobs (10,072). Note that
+the engine model's job time does not depend on the bursts, so the reduced
+build's shorter capture jobs do not show in the engine time. Each simulation
+took 12 to 16 minutes of CPU time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Weights
+     - Worst share error, window 0 and window 1
+     - Latest tracking finish after close, window 0 and window 1
+   * - 1:1:1:1
+     - 0.04% and 0.15%
+     - 51,223 and 51,187 cycles
+   * - 1:8:8:8
+     - 0.13% and 0.22%
+     - 51,201 and 51,165 cycles
 
 Coverage
 --------
