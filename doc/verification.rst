@@ -460,6 +460,54 @@ testbench with Verilator on ``LOAD_THREADS`` threads (3 by default) and runs
 the weight sets one after the other. ``tools/README.rst`` gives the speed of
 each.
 
+Results on this tree
+~~~~~~~~~~~~~~~~~~~~
+
+On commit ``3cabdef``, ``make load LOAD_WINDOWS=1
+LOAD_WINDOW_SAMPLES=3515625`` measured samples 218,452 to 3,734,077, 125 ms
+after the warm-up, with 24 tracking channels and four-burst, 17-hypothesis
+jobs at *R* = 64. The run of 1:2:3:4 passed (458,389 checks, none failed).
+The simulation of 1:1:1:1 stopped after cycle 34,649,132 with an internal
+fault of the simulator, which then started the simulation anew and printed
+nothing more before the run was stopped. Its figures therefore cover samples
+218,452 to 2,165,322 (69.2 ms) only, which hold no whole 100 ms window, and
+its records were not checked.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Figure
+     - 1:2:3:4
+     - 1:1:1:1 (to sample 2,165,322)
+   * - Engine busy
+     - 99.98%
+     - not reported, no window ended
+   * - Share error of clients 0 to 3 over the measured span
+     - 0.13%, 0.13%, -0.09% and -0.03%
+     - 0.12%, 0.12%, 0.12% and -0.35%
+   * - Worst share error over every 100 ms window in 1 ms steps (26
+       windows), clients 0 to 3
+     - 0.56%, 0.32%, 0.29% and 0.16%
+     - no whole window
+   * - Results closer together than their cycles, longest idle gap
+     - none, 0 samples (1,558 results)
+     - none, 0 samples (863 results)
+   * - Records
+     - 2,727 records, no drop, no sequence gap, every window of the
+       never-restarted channels recorded, none repeated or out of order
+     - not checked, the run did not end
+   * - T4 of the capture jobs under load
+     - 24 jobs, worst 0.573 ms, mean 0.353 ms, median 0.335 ms, 90th
+       percentile 0.524 ms, last closes from sample 426,303 to 3,660,735
+     - 13 jobs, worst 0.392 ms, mean 0.291 ms, median 0.284 ms, last closes
+       from sample 426,303 to 2,113,855
+
+The T4 figures of 1:2:3:4 spread as follows: 2 jobs from 0.1 to 0.2 ms, 7
+from 0.2 to 0.3 ms, 7 from 0.3 to 0.4 ms, 5 from 0.4 to 0.5 ms and 3 from 0.5
+to 0.6 ms. The simulation of 1:2:3:4 ran 59,846,170 cycles in 44.8 minutes of
+CPU time, at about 24,000 cycles a second while it had a core to itself.
+
 Last-close offsets
 ~~~~~~~~~~~~~~~~~~
 
@@ -479,6 +527,13 @@ channel that is restarted twice gets two offsets up to 63 samples apart
 unless both of its *f* are equal modulo 64. The grid check of the summary
 expects one offset for each channel, so it flags such a channel although
 nothing is wrong.
+
+In the run of 1:2:3:4 above, all 28 last closes were 63 modulo 64, each of
+the 24 capture jobs after a restart took windows 0 to 3, and every offset
+plus *f* mod 64 was 21,759. Channels 0, 6, 12 and 18 were restarted twice.
+Their offsets were 21,720 and 21,742, 21,710 and 21,716, 21,712 and 21,718,
+and 21,717 and 21,751, for *f* mod 64 of 39 and 17, 49 and 43, 47 and 41,
+and 42 and 8.
 
 Scheduler saturation run
 ~~~~~~~~~~~~~~~~~~~~~~~~
