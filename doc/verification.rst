@@ -512,21 +512,20 @@ Last-close offsets
 ~~~~~~~~~~~~~~~~~~
 
 The offset of a capture job's last close depends on the sample *f* of the
-restart's first window modulo 64. Every snapshot slot decimates by *R* = 64
-from sample 0 after reset, and no slot is flushed in the run, because every
-channel has the same *R*. Each slot therefore completes its outputs on
-samples that are 63 modulo 64, and so is every ``close_time``. A snapshot's
+restart's first window modulo 64. Reset sets every slot's *R* to 64 and
+flushes the slot at sample 0, and no slot is flushed again in the run, because
+every update carries the same *R*. Each slot therefore completes its outputs
+on samples that are 63 modulo 64, and so is every ``close_time``. A snapshot's
 first sample is the first output at or after the start that it asked for,
 which is the grid offset of 0 to 63 samples that the scheduler keeps for each
 burst. A cold channel starts with a centre frequency and rate of 0, so the
 carrier-aided term of its predicted advance is zero while it acquires, and
-each window starts exactly one period (32,768 samples, a multiple of 64)
-after the one before. The last close of a job on windows 0 to 3 is
-therefore 21,759 - (*f* mod 64) samples after *f* + 3 × 32,768, and a
-channel that is restarted twice gets two offsets up to 63 samples apart
-unless both of its *f* are equal modulo 64. The grid check of the summary
-expects one offset for each channel, so it flags such a channel although
-nothing is wrong.
+each window starts exactly one period (32,768 samples, a multiple of 64) after
+the one before. The last close of a job on windows 0 to 3 is therefore 21,759
+less (*f* mod 64) samples after *f* + 3 × 32,768, and a channel that is
+restarted twice gets two offsets up to 63 samples apart unless both of its *f*
+are equal modulo 64. The grid check of the summary expects one offset for each
+channel, so it flags such a channel although nothing is wrong.
 
 In the run of 1:2:3:4 above, all 28 last closes were 63 modulo 64, each of
 the 24 capture jobs after a restart took windows 0 to 3, and every offset
