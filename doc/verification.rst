@@ -449,7 +449,7 @@ Load run
 
 ``make load`` runs outside CI. It plays noise to all 24 channels, six per
 client, each tracked with a lock threshold of 0 dB-Hz and zero loop gains,
-so every window is measured and its grid stays on the programmed period. The
+so every window is measured and no measurement moves the window grid. The
 first channel of each client starts cold with a retained set armed, and its
 first four-burst, 17-hypothesis job fills the set. From then on every client
 keeps eight searches of its set queued, which saturates the engine, and one
@@ -485,10 +485,9 @@ each client is never restarted. The run takes one simulation per weight set
        that filled its set, so it is not counted. The target is 20 ms. The
        log names the first window of every restart, and the summary gives
        the offset of each capture job's last close on that grid for each
-       channel, and flags a channel with more than one. In the 125 ms run of
-       ``make load`` the offsets of the 20 restarted channels spread from
-       21,705 to 21,757 samples, and channels 0, 6 and 12 each had two
-       offsets 6 or 7 samples apart, which is not explained yet.
+       channel, and flags a channel with more than one. A channel restarted
+       twice in the run normally has two offsets, which is expected (see
+       below).
 
 ``build/load/load.txt`` holds the figures of each weight set and the
 simulated cycles per second. A run with a shorter window than 100 ms says
@@ -506,6 +505,126 @@ simulator can take hours to run, so ``make load-verilator`` builds the same
 testbench with Verilator on ``LOAD_THREADS`` threads (3 by default) and runs
 the weight sets one after the other. ``tools/README.rst`` gives the speed of
 each.
+
+Results on this tree
+~~~~~~~~~~~~~~~~~~~~
+
+On commit ``3cabdef``, ``make load LOAD_WINDOWS=1
+LOAD_WINDOW_SAMPLES=3515625`` measured samples 218,452 to 3,734,077, 125 ms
+after the warm-up, with 24 tracking channels and four-burst, 17-hypothesis
+jobs at *R* = 64. The run of 1:2:3:4 passed (458,389 checks, none failed).
+The simulation of 1:1:1:1 stopped after cycle 34,649,132 with an internal
+fault of the simulator, which then started the simulation anew and printed
+nothing more before the run was stopped. Its figures therefore cover samples
+218,452 to 2,165,322 (69.2 ms) only, which hold no whole 100 ms window, and
+its records were not checked.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Figure
+     - 1:2:3:4
+     - 1:1:1:1 (to sample 2,165,322)
+   * - Engine busy
+     - 99.98%
+     - not reported, no window ended
+   * - Share error of clients 0 to 3 over the measured span
+     - 0.13%, 0.13%, -0.09% and -0.03%
+     - 0.12%, 0.12%, 0.12% and -0.35%
+   * - Worst share error over every 100 ms window in 1 ms steps (26
+       windows), clients 0 to 3
+     - 0.56%, 0.32%, 0.29% and 0.16%
+     - no whole window
+   * - Results closer together than their cycles, longest idle gap
+     - none, 0 samples (1,558 results)
+     - none, 0 samples (863 results)
+   * - Records
+     - 2,727 records, no drop, no sequence gap, every window of the
+       never-restarted channels recorded, none repeated or out of order
+     - not checked, the run did not end
+   * - T4 of the capture jobs under load
+     - 24 jobs, worst 0.573 ms, mean 0.353 ms, median 0.335 ms, 90th
+       percentile 0.524 ms, last closes from sample 426,303 to 3,660,735
+     - 13 jobs, worst 0.392 ms, mean 0.291 ms, median 0.284 ms, last closes
+       from sample 426,303 to 2,113,855
+
+The T4 figures of 1:2:3:4 spread as follows: 2 jobs from 0.1 to 0.2 ms, 7
+from 0.2 to 0.3 ms, 7 from 0.3 to 0.4 ms, 5 from 0.4 to 0.5 ms and 3 from 0.5
+to 0.6 ms. The simulation of 1:2:3:4 ran 59,846,170 cycles in 44.8 minutes of
+CPU time, at about 24,000 cycles a second while it had a core to itself.
+
+Last-close offsets
+~~~~~~~~~~~~~~~~~~
+
+The offset of a capture job's last close depends on the sample *f* of the
+restart's first window modulo 64. Reset sets every slot's *R* to 64 and
+flushes the slot at sample 0, and no slot is flushed again in the run, because
+every update carries the same *R*. Each slot therefore completes its outputs
+on samples that are 63 modulo 64, and so is every ``close_time``. A snapshot's
+first sample is the first output at or after the start that it asked for,
+which is the grid offset of 0 to 63 samples that the scheduler keeps for each
+burst. A cold channel starts with a centre frequency and rate of 0, so the
+carrier-aided term of its predicted advance is zero while it acquires, and
+each window starts exactly one period (32,768 samples, a multiple of 64) after
+the one before. The last close of a job on windows 0 to 3 is therefore 21,759
+less (*f* mod 64) samples after *f* + 3 × 32,768, and a channel that is
+restarted twice gets two offsets up to 63 samples apart unless both of its *f*
+are equal modulo 64. The grid check of the summary expects one offset for each
+channel, so it flags such a channel although nothing is wrong.
+
+In the run of 1:2:3:4 above, all 28 last closes were 63 modulo 64, each of
+the 24 capture jobs after a restart took windows 0 to 3, and every offset
+plus *f* mod 64 was 21,759. Channels 0, 6, 12 and 18 were restarted twice.
+Their offsets were 21,720 and 21,742, 21,710 and 21,716, 21,712 and 21,718,
+and 21,717 and 21,751, for *f* mod 64 of 39 and 17, 49 and 43, 47 and 41,
+and 42 and 8.
+
+Scheduler saturation run
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make fairness`` measures the engine shares on the scheduler alone, in its
+unit testbench (``dv/unit/scheduler``) with behavioural models of the
+correlator, the acquisition engine and the tracking bank. Its 24 channels,
+six per client, have a period of 36,000 samples, and every client keeps six
+searches of its retained set queued. The engine model takes a fixed time for
+each job, given by the job's guard rows and hypotheses. In each window of
+45,000,000 cycles (100 ms) the testbench counts the engine's busy cycles by
+client and checks that:
+
+* every client's share is within 5% of its weight over the sum of the
+  weights,
+* no client is ever without a queued job,
+* the latest finish of a tracking window after its close is within 25
+  correlator jobs of 2,049 cycles (51,225 cycles), the wait of a window that
+  closes with the 23 others and one verification job, and within the
+  update epoch of 65,536 cycles.
+
+``FAIRNESS_WEIGHTS`` (1:1:1:1, 1:2:3:4 and 1:8:8:8 by default) and
+``FAIRNESS_WINDOWS`` (2) choose the runs. Every weight set runs on both
+builds, two simulations at a time, and the summary is written to
+``build/fairness/fairness.txt``.
+
+On commit ``3cabdef``, ``make fairness FAIRNESS_WINDOWS=2
+FAIRNESS_WEIGHTS="1:1:1:1 1:8:8:8"`` passed on both builds. The engine was
+busy in every cycle of every window. The two builds gave the same figures
+to the cycle, and the same count of verification jobs (10,072). Note that
+the engine model's job time does not depend on the bursts, so the reduced
+build's shorter capture jobs do not show in the engine time. Each simulation
+took 12 to 16 minutes of CPU time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Weights
+     - Worst share error, window 0 and window 1
+     - Latest tracking finish after close, window 0 and window 1
+   * - 1:1:1:1
+     - 0.04% and 0.15%
+     - 51,223 and 51,187 cycles
+   * - 1:8:8:8
+     - 0.13% and 0.22%
+     - 51,201 and 51,165 cycles
 
 Coverage
 --------
