@@ -145,8 +145,8 @@ the customer's.
 |---|---|---|
 | T1: Pd 0.9 at 1e-3 false alarms per map, four bursts combined at rates up to ±400 Hz/s, within 0.5 dB of the floating-point model | Met on the fixed-point model with the guard rows of every R and a grid offset per snapshot: 40.44 dB-Hz against 40.40 dB-Hz, +0.04 dB (R = 256, 17 hypotheses, grid offsets uniform in 0 to R - 1, 400 noise maps for the threshold, 200 signal trials at each of 15 C/N0 points, paired draws) | `make detection` |
 | T2: per-burst Doppler and timing RMS within 1.25 times the floating-point model's, 40 to 55 dB-Hz | Met on the fixed-point model: ratios 0.999 to 1.001 for timing and Doppler at 40, 45, 50 and 55 dB-Hz, 200 bursts each. Doppler RMS 288, 179, 94.8 and 48.8 Hz, which is 1.04, 1.15, 1.08 and 0.99 times the Cramér-Rao bound. Timing RMS 4.6, 3.2, 1.2 and 1.2 times its bound | `make accuracy` |
-| T3: each client's engine share within 5% of its weight over every 100 ms, no tracking window missed | Met on the whole design: 24 tracking channels, four clients saturating the engine with four-burst, 17-hypothesis searches at R = 64, 125 ms after the warm-up (samples 316,755 to 3,832,380), engine 99.98% busy. Worst share error of any client over the 26 windows of 100 ms in 1 ms steps: 0.24% at 1:1:1:1, 0.56% at 1:2:3:4. No tracking window short, no sequence gap, no drop. Run on commit `ed499ff`, before the held continuations. On the scheduler with behavioural models: 0.04% (1:1:1:1, one of two windows), 0.22% and 0.67% (1:2:3:4, both windows), 0.13% (1:8:8:8, one of two windows), default build; the worst tracking window finished 51,222 cycles after its close, against a 65,536-cycle epoch | `make load LOAD_WINDOWS=1 LOAD_WINDOW_SAMPLES=3515625`, `make fairness` |
-| T4: four-burst, 17-hypothesis combine within 20 ms of the last burst | Met on the whole design under the same load: 23 jobs, worst 0.426 ms at 1:1:1:1 (mean 0.322 ms) and 0.930 ms at 1:2:3:4 (mean 0.423, median 0.370, 90th percentile 0.824 ms). Job time 36,096 cycles (80.2 µs) at R = 64 from the engine's formula, asserted on every four-burst job of the engine's unit test | `make load`, `make test` (`acq_engine`) |
+| T3: each client's engine share within 5% of its weight over every 100 ms, no tracking window missed | Met on the whole design at 1:2:3:4: 24 tracking channels, four clients saturating the engine with four-burst, 17-hypothesis searches at R = 64, 125 ms after the warm-up (samples 218,452 to 3,734,077), engine 99.98% busy. Worst share error of any client over the 26 windows of 100 ms in 1 ms steps: 0.56% (clients 0 to 3: 0.56%, 0.32%, 0.29%, 0.16%). 2,727 records, none lost, repeated, out of order or dropped. Run on commit `3cabdef`, before this tree's timing and review fixes. At 1:1:1:1 the run stopped at a simulator internal fault after 69.2 ms (share error over that span 0.35% at most), so no 100 ms window was measured there (on `ed499ff`: 0.24%). On the scheduler with behavioural models, both builds, two 100 ms windows each: 0.04% and 0.15% (1:1:1:1), 0.13% and 0.22% (1:8:8:8); 0.22% and 0.67% (1:2:3:4, default build, last tree); the worst tracking window finished 51,223 cycles after its close, against a 65,536-cycle epoch | `make load LOAD_WINDOWS=1 LOAD_WINDOW_SAMPLES=3515625`, `make fairness` |
+| T4: four-burst, 17-hypothesis combine within 20 ms of the last burst | Met on the whole design under the same load at 1:2:3:4: 24 jobs, worst 0.573 ms (mean 0.353, median 0.335, 90th percentile 0.524 ms); at 1:1:1:1 over the 69.2 ms measured, 13 jobs, worst 0.392 ms. Job time 36,096 cycles (80.2 µs) at R = 64 from the engine's formula, asserted on every four-burst job of the engine's unit test | `make load`, `make test` (`acq_engine`) |
 
 The fixed-point model's bit-exact agreement with the RTL is shown by the
 model cases (records compared word for word) and, for the acquisition
@@ -336,14 +336,17 @@ built, with its reason.
   their synthesized size.
 - Gate-level: no record-writing test has run to its end on the synthesized
   netlist; the simulator needs about ten hours for the shortest one.
-- `make fairness` finished both 100 ms windows only for 1:2:3:4 on the
-  default build; 1:1:1:1 and 1:8:8:8 finished one window each, and the
-  reduced build did not run. The whole-design load run (`make load`)
-  measured the tree before the held continuations and the lower
-  `PERIOD_MAX`.
-- The load run's per-channel grid check found two last-close offsets 6 or 7
-  samples apart on channels 0, 6 and 12, where one was expected; not
-  explained.
+- `make load` at 1:1:1:1 stopped at a simulator internal fault after
+  69.2 ms of its 125 ms and measured no whole 100 ms window; the load runs
+  are of commit `3cabdef`, before this tree's timing and review fixes.
+  `make fairness` at 1:2:3:4 was not rerun on both builds, and the
+  scheduler testbench's engine model charges the same time for every job,
+  so its reduced-build runs give the default build's figures.
+- The load run's grid check expects one last-close offset per channel, but
+  a restarted channel's offset depends on the sample of its first window
+  modulo 64, because every snapshot slot keeps its decimation phase from
+  reset (`doc/verification.rst`). The check's rule and its comment are not
+  corrected.
 - Coverage over every top-level test (`make coverage COVERAGE_TOP=.`) was
   not run (30 to 55 CPU hours); `ctr_top.sv` and `ctr_sched_reserve.sv` stay
   below 90% in the CI coverage set, and the cover point
