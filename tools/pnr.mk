@@ -30,7 +30,8 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   -o $(call PNR_RESULTS,$(1))/1_2_yosys.v -o $(call PNR_RESULTS,$(1))/1_2_yosys.sdc
 
 .PHONY: pnr $(addprefix pnr-unit-,$(PNR_UNITS)) $(addprefix pnr-resume-,$(PNR_UNITS)) $(addprefix pnr-synth-,$(PNR_UNITS)) \
-  $(addprefix pnr-layout-,$(PNR_UNITS)) $(addprefix pnr-eq-,$(PNR_UNITS)) pnr-check
+  $(addprefix pnr-layout-,$(PNR_UNITS)) $(addprefix pnr-eq-,$(PNR_UNITS)) $(addprefix pnr-tidy-,$(PNR_UNITS)) \
+  pnr-check
 
 # Every unit in turn, then the pass check over all of them
 pnr:
@@ -106,3 +107,11 @@ $(addprefix pnr-eq-,$(PNR_UNITS)): pnr-eq-%:
 $(addprefix pnr-resume-,$(PNR_UNITS)): pnr-resume-%:
 	rm -f $(PNR_ROOT)/$*/logs/asap7/$*/base/6_report.log
 	$(call PNR_FLOW,$*) $(PNR_FLOW_TARGET)
+
+# Remove the databases, GDS files, parasitics and checker inputs of a finished
+# unit, which the check does not read. The DEF, netlists, logs and reports stay.
+$(addprefix pnr-tidy-,$(PNR_UNITS)): pnr-tidy-%:
+	@echo "pnr: removing the intermediate files of $*"
+	rm -f $(call PNR_RESULTS,$*)/*.odb $(call PNR_RESULTS,$*)/*.gds $(call PNR_RESULTS,$*)/*.spef \
+	  $(call PNR_RESULTS,$*)/route.guide $(call PNR_RESULTS,$*)/maze.log
+	rm -rf $(PNR_ROOT)/$*/eq/in $(PNR_ROOT)/$*/eq/eqcheck.work.*
