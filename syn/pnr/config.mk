@@ -35,6 +35,15 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
+# The acquisition engine's ring write address drives the write masks of 320
+# register files through a buffer tree that synthesis builds. Timing-driven
+# placement first removes every synthesis buffer, and the repair after
+# placement then left 10,241 mask pins on one register output (setup missed
+# by 143 ns). Place the engine without timing, so that it keeps the tree.
+ifeq ($(UNIT),ctr_acq_engine)
+  export GPL_TIMING_DRIVEN = 0
+endif
+
 # Repair every end point, with a hold margin for the change from the global
 # route estimate to extraction after detailed routing
 export TNS_END_PERCENT = 100
