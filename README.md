@@ -210,36 +210,44 @@ unrouted net, a router violation, a negative setup or hold slack at either
 corner, a failed or missing equivalence result, or a report line it cannot
 read.
 
-Five units were laid out on the RTL of this tree, four of them side by side
-on 3 cores each and the scheduler alone on 2 cores (`ctr_regs` before its
-`PERIOD_MAX` constant was lowered by 1,000):
+Each unit was laid out alone with `make pnr UNIT=...` on 1 or 2 cores. The
+RTL column gives the commit each was laid out from and whether that unit's
+RTL is this tree's:
 
-| Unit | Cells after layout | Synthesized | Hold buffers | Area (µm²) | Macros | WC setup / hold (ps) | BC setup / hold (ps) | Router violations | Equivalence | Measured by |
+| Unit | RTL | Cells after layout | Synthesized | Hold buffers | Area (µm²) | Macros | WC setup / hold (ps) | BC setup / hold (ps) | Router violations | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `ctr_dma` | 11,139 | 5,841 | 3,633 | 2,481 | 4 | +170.4 / +43.6 | +885.6 / +16.7 | 0 | proved | `make pnr UNIT=ctr_dma` |
-| `ctr_wmem` | 12,418 | 4,704 | 2,089 | 49,050 | 71 | +531.1 / +26.0 | +896.6 / +18.7 | 0 | proved | `make pnr UNIT=ctr_wmem` |
-| `ctr_regs` | 126,644 | 72,681 | 32,985 | 16,884 | 0 | +270.8 / +35.8 | +664.8 / +8.9 | 0 | proved | `make pnr UNIT=ctr_regs` |
-| `ctr_wcapture` | 142,428 | 86,777 | 46,751 | 18,494 | 0 | +474.0 / +30.1 | +720.9 / +15.1 | 0 | proved | `make pnr UNIT=ctr_wcapture` |
-| `ctr_scheduler` | 134,653 | 79,305 | 39,171 | 20,178 | 11 | +363.1 / +43.9 | +672.6 / +10.2 | 0 | proved | `make pnr UNIT=ctr_scheduler` |
+| `ctr_channelizer` | `d47c1f0`, this tree's | 323,757 | 201,191 | 109,003 | 42,729 | 4 | +171.0 / +43.4 | +1,208.6 / +15.7 | 0 | proved |
+| `ctr_correlator` | `d47c1f0`, this tree's | 221,395 | 144,840 | 68,383 | 28,487 | 0 | +543.0 / +50.9 | +900.6 / +15.5 | 0 | proved |
+| `ctr_dma` | `3fd5513`, this tree's | 11,131 | 5,818 | 3,680 | 2,481 | 4 | +223.2 / +46.1 | +889.4 / +18.4 | 0 | proved |
+| `ctr_wmem` | `11c40fb`, this tree's but for the package's `PERIOD_MAX`, which it does not use | 12,418 | 4,704 | 2,089 | 49,050 | 71 | +531.1 / +26.0 | +896.6 / +18.7 | 0 | proved |
+| `ctr_wcapture` | `e6b0d9a`, as `ctr_wmem` | 142,428 | 86,777 | 46,751 | 18,494 | 0 | +474.0 / +30.1 | +720.9 / +15.1 | 0 | proved |
+| `ctr_track` | `3fd5513`, before the held stop, the search-centre limit and the divider check | 670,464 | 343,595 | 282,791 | 93,566 | 9 | +265.7 / +22.4 | +646.6 / +5.4 | 0 | proved |
+| `ctr_regs` | `3fd5513`, before the split page compares | 126,314 | 73,011 | 32,625 | 16,883 | 0 | +253.3 / +34.1 | +658.1 / +14.3 | 0 | proved |
+| `ctr_scheduler` | `11c40fb`, before the dispatch discard fix | 134,653 | 79,305 | 39,171 | 20,178 | 11 | +363.1 / +43.9 | +672.6 / +10.2 | 0 | proved |
+| `ctr_acq_engine` (whole, default build) | `d47c1f0`, this tree's | not finished | 205,565 | | | 372 | +31.5 / +20.0 after global route | | 17,249 when the router stopped, nets unrouted | not run |
 
-Cells are counted after layout without fillers, taps and decaps. The port
-constraint cut the hold buffers at the ports (1,644 in `ctr_regs` and 97 in
-`ctr_wcapture` start at a port), but most hold buffers pad paths between
-registers of a unit: a register that keeps its value through its own enable
-multiplexer has about 80 ps from its clock at the fast corner, against a
-hold time of 14.4 ps, the 50 ps clock uncertainty and the 20 ps margin of the
-repair. Tie cells for the reset pins and port buffers add the rest, so the
-layouts are 1.6 to 2.6 times their synthesized cell counts.
+Cells are counted after layout without fillers, taps and decaps. Most hold
+buffers pad paths between registers of a unit: a register that keeps its
+value through its own enable multiplexer has about 80 ps from its clock at
+the fast corner, against a hold time of 14.4 ps, the 50 ps clock
+uncertainty and the 20 ps margin of the repair. Tie cells for the reset
+pins and port buffers add the rest, so the layouts are 1.6 to 2.6 times
+their synthesized cell counts (the tracking bank 2.0 times, with 282,791
+hold buffers, 42% of its cells).
 
-The other four units (`ctr_channelizer`, `ctr_correlator`, `ctr_track` and
-`ctr_acq_engine` whole in the default build) were started on this tree but
-did not finish in the session. Their last complete layouts are of an older
-tree, with the acquisition engine in the reduced build only, and met every
-check then.
+The acquisition engine is placed without timing-driven placement
+(`syn/pnr/config.mk`), because timing-driven placement removed
+synthesis's buffer tree from one ring write-address bit to the write masks
+of its 320 ring register files (20,483 pins), which the repair did not
+rebuild, and setup then missed by 143 ns after the clock tree. Placed
+without timing it met setup and hold after global routing, but the
+detailed router stopped after four rounds with 17,249 violations. A
+registered copy of the lane select in each ring bank would take that net
+out of the layout's hands; it is not built.
 
 The synthesized whole design passed `regs_reset` in the simulator from
 unknown values on an earlier netlist, with every control output known after
-the first reset (`make gate-sim`). On this tree's netlist of 1,522,728 cells
+the first reset (`make gate-sim`). On the netlist of an earlier tree (1,522,728 cells)
 the record-writing test `irq_threshold` (485,734 cycles) was stopped at
 40,000 cycles after 47 minutes, with no unknown control output up to there;
 it would have needed about ten hours.
@@ -326,14 +334,17 @@ built, with its reason.
   not in hand in seven units, and the synthesis report's layout estimate
   puts the acquisition engine's ramp combine at -81.3 ps, where its pair
   adds were built as a ripple chain. The whole design has not been placed.
-- Layout: five units (`ctr_dma`, `ctr_wmem`, `ctr_regs`, `ctr_wcapture`,
-  `ctr_scheduler`) are laid out on this tree, `ctr_regs` before its
-  `PERIOD_MAX` constant changed; the channelizer, correlator, tracking bank
-  and acquisition engine (whole, default build) runs did not finish in the
-  session, after two attempts, and their best layouts are of an older tree
-  (the acquisition engine only in the reduced build). `make pnr` has not run all nine units in one call on this tree.
-  Hold buffers between registers still make the layouts 1.6 to 2.6 times
-  their synthesized size.
+- Layout: `make pnr` has not run all nine units in one call on this tree.
+  Five units are laid out and proved on this tree's RTL (channelizer,
+  correlator, DMA, window memory, window capture); the tracking bank, the
+  register block and the scheduler passed every check on RTL from before
+  this session's review fixes and split compares; the acquisition engine
+  (whole, default build) did not route (17,249 router violations when the
+  router stopped, after two attempts), so no layout of it is on this
+  tree's RTL. Hold buffers between registers make the layouts 1.6 to 2.6
+  times their synthesized size, and the fast-corner hold slack of the
+  tracking bank (+5.4 ps) and the register block (+14.3 ps) is below the
+  repair's 20 ps margin.
 - Gate-level: no record-writing test has run to its end on the synthesized
   netlist; the simulator needs about ten hours for the shortest one.
 - `make load` at 1:1:1:1 stopped at a simulator internal fault after
