@@ -188,13 +188,14 @@ mutants:
 	  $(if $(MUTANTS),--ids $(MUTANTS)) dv/mutants/mutants.tsv
 
 # Equivalence proofs of the faults that no test can catch, beside the
-# simulations in CI, MUTANT_PROOF_JOBS of them at once. The longest took
-# about 6 minutes on two cores at a load average of 40 on 8 cores, and a
-# proof that has not ended after 20 minutes fails.
+# simulations in CI, MUTANT_PROOF_JOBS of them at once. A proof that has not
+# ended after 40 minutes fails. The tracking bank's proof (M26) took 4.6 to 5
+# minutes at a load average of 60, but 18.8 minutes in a CI run beside a
+# regression, against the 20 minutes allowed before.
 MUTANT_PROOF_JOBS ?= 2
 mutant-proofs:
 	$(PYTHON) dv/mutants/equivalent/run_eqy.py --out $(BUILD)/eqy --jobs $(MUTANT_PROOF_JOBS) \
-	  --timeout 1200
+	  --timeout 2400
 
 # Line and branch coverage of the unit and top-level simulations, with the cover points
 # Verilator runs the top level at about 1,500 to 2,000 cycles a second with
