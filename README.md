@@ -222,7 +222,7 @@ RTL is this tree's:
 | `ctr_wmem` | `11c40fb`, this tree's but for the package's `PERIOD_MAX`, which it does not use | 12,418 | 4,704 | 2,089 | 49,050 | 71 | +531.1 / +26.0 | +896.6 / +18.7 | 0 | proved |
 | `ctr_wcapture` | `e6b0d9a`, as `ctr_wmem` | 142,428 | 86,777 | 46,751 | 18,494 | 0 | +474.0 / +30.1 | +720.9 / +15.1 | 0 | proved |
 | `ctr_track` | `3fd5513`, before the held stop, the search-centre limit and the divider check | 670,464 | 343,595 | 282,791 | 93,566 | 9 | +265.7 / +22.4 | +646.6 / +5.4 | 0 | proved |
-| `ctr_regs` | `3fd5513`, before the split page compares | 126,314 | 73,011 | 32,625 | 16,883 | 0 | +253.3 / +34.1 | +658.1 / +14.3 | 0 | proved |
+| `ctr_regs` | `a1aeddb`, this tree's | 127,150 | 73,192 | 32,598 | 16,917 | 0 | +254.7 / +46.6 | +619.5 / +13.9 | 0 | proved |
 | `ctr_scheduler` | `11c40fb`, before the dispatch discard fix | 134,653 | 79,305 | 39,171 | 20,178 | 11 | +363.1 / +43.9 | +672.6 / +10.2 | 0 | proved |
 | `ctr_acq_engine` (whole, default build) | `d47c1f0`, this tree's | not finished | 205,565 | | | 372 | +31.5 / +20.0 after global route | | 17,249 when the router stopped, nets unrouted | not run |
 
@@ -262,11 +262,13 @@ proved to depth 12, and the buffer pool's quota and no-double-grant checks to
 depth 14. Their concurrent twins run in every top-level simulation and in
 the correlator, DMA and window unit tests.
 
-Coverage (`make coverage`, in CI, on the clean-clone run below): every RTL
-file reaches 90% of lines and branches but `ctr_top.sv` and
+Coverage (`make coverage`, in CI, from the CI run of this tree below, with
+the report rebuilt after the elaboration-only functions of
+`ctr_track_update.sv` were excluded): all RTL files together reach 99.2% of
+lines and 98.5% of branches, every file reaches 90% but `ctr_top.sv` and
 `ctr_sched_reserve.sv`, and every cover point of the test plan is hit but
 `TrackingWaitsBehindVerify`. These three are listed with their reasons in
-`dv/coverage/known_misses.txt`, and the step passed. The cover point
+`dv/coverage/known_misses.txt`, and the report meets the target. The cover point
 `OfferQueueOverflow` is hit by the scheduler unit test `sched_offer_skips`
 under Verilator. `make coverage COVERAGE_TOP=.` over every top-level test
 was not run: from the tests' cycle counts it needs about 30 to 55 CPU hours
@@ -285,24 +287,45 @@ their arguments, given in the table (the two waivers).
 
 ### CI time and regression
 
-`.ci/run` on a clean clone of commit `858af63` with an empty home, on the
-8-core machine (`JOBS=8`), passed in 68 minutes (4,084 s) while a
-regression on 4 jobs and a unit layout on 2 cores ran beside it (load
-average 10 to 34). Steps, wall and CPU seconds: lint 66 / 73, elab 13 / 10,
-model self-tests 48 / 28, proofs 110 / 370 (side by side); the 129 unit and
-CI-set simulations 1,087 / 6,890 (all passed), the six mutant proofs 793 /
-439 (all passed) and the two top-level coverage builds 1,906 / 1,119 (side
-by side); then coverage 2,057 / 11,048 and the deliberate faults 228 / 225
-(22 killed, 6 proved equivalent, 2 waived). The whole run used 337 CPU
-minutes. On two cores the run does not fit (see known issues); the
-two-core figures are in `tools/README.rst`.
+The last `.ci/run` that passed was on a clean clone of commit `858af63`,
+with an empty home, on the 8-core machine (`JOBS=8`): 68 minutes (4,084 s)
+while a regression on 4 jobs and a unit layout on 2 cores ran beside it.
+Steps, wall and CPU seconds: lint 66 / 73, elab 13 / 10, model self-tests
+48 / 28, proofs 110 / 370; the 129 unit and CI-set simulations 1,087 /
+6,890, the six mutant proofs 793 / 439 and the two top-level coverage
+builds 1,906 / 1,119 (side by side); then coverage 2,057 / 11,048 and the
+deliberate faults 228 / 225. The whole run used 337 CPU minutes. That
+tree's CI run on the CI machine then failed when the disk filled in the
+coverage step, which is why the runners now delete what no queued run
+reads (`tools/README.rst`).
 
-`make regress` (every top-level test on both builds, 114 runs) was started
-on a clean clone of commit `1924e28` on 4 jobs beside the CI run. By the
-time this tree was submitted it had finished 64 of the 114 runs, all
-passed, with 13,131 s of simulator CPU; the other 50 had not run. That
-commit differs from this tree in `PERIOD_MAX` (its tests `regs_limits`
-passed on both builds on this tree) and in documents only.
+On this session's tree, `.ci/run` ran on a clean clone of commit `3998233`
+with an empty home and `JOBS=8`, beside a regression on 6 jobs, a
+whole-design synthesis, three layouts and a load run (load average 10 to
+51). It took 117 minutes (7,009 s) and 381 CPU minutes and failed. Steps,
+wall and CPU seconds: lint 134 / 73, elab 19 / 7, model self-tests 101 /
+27, proofs 255 / 402; the 136 unit and CI-set simulations 5,131 / 10,625,
+the six mutant proofs 1,621 / 445 (all proved, the tracking bank's in
+1,125 s) and the two top-level coverage builds 4,145 / 1,236; coverage
+1,621 / 9,781 and the deliberate faults 323 / 258 (22 killed, 6 proved
+equivalent, 2 waived). Of the 136 simulations 131 passed.
+`period_max_collection.default` failed on its own expectation, which
+predated the search-centre limit and was then corrected (it passes on this
+tree). `sched_reserve.default`, `sched_moved.default`,
+`sample_count_wrap.reduced` and `offer_queue_overflow.reduced` ran into
+their wall-clock limits after simulator internal-fault restarts on the
+loaded machine; each passed when run again on this tree's RTL. Coverage
+missed its target only on `ctr_track_update.sv`, whose new constant-digit
+functions run only during elaboration; with their exclusions the report
+rebuilt from that run's data meets the target (98.1% of lines and 95.4% of
+branches in that file). The largest `build` folder sampled every 30
+seconds was 3.9 GB. No clean `.ci/run` of this tree has been recorded.
+
+`make regress` (every top-level test on both builds, 116 runs) ran on a
+clean clone of this tree's RTL (`27ada8f`, then the same RTL at `0f35fba`
+with the corrected `period_max_collection`). It was cut short to give the
+machine to the CI run and the layouts: RESULT_RUNS. The other runs, among
+them most default-build model cases, did not run on this tree.
 
 ## Known issues
 
@@ -320,30 +343,26 @@ built, with its reason.
   assertions, would save about 2,600 CPU seconds; this is not done. Two
   scheduler unit tests hit a simulator internal fault and restarted, which
   cost about 950 CPU seconds in that run (`tools/README.rst`).
-- CI time on 8 cores: 68 minutes against the 30-minute aim (with other work
-  beside it); coverage (34 minutes) and its two top-level builds (32
-  minutes) are the longest steps.
-- `make regress` on the final tree finished 64 of its 114 runs (all passed)
-  before this tree was submitted; the other 50 top-level runs, among them
-  most default-build model cases, were not run on this tree. Among them,
-  `case_combine_edge_rows.default` and
-  `case_handoff_behind_engine_job.default` have expected records that
-  changed with the held continuations and have not been simulated since.
+- CI time on 8 cores: 68 minutes against the 30-minute aim on the last
+  passing run (`858af63`, with other work beside it); coverage and its two
+  top-level builds are the longest steps. This tree's `.ci/run` failed
+  beside other work (above) and no clean run of it is recorded.
+- `make regress` on this tree's RTL was cut short: REGRESS_SHORT
 - Timing: the whole design meets 450 MHz at the slow corner in synthesis
   (+62.0 ps, `make synth` on `27ada8f`), but the aimed 10% of the period is
   not in hand in seven units, and the synthesis report's layout estimate
   puts the acquisition engine's ramp combine at -81.3 ps, where its pair
   adds were built as a ripple chain. The whole design has not been placed.
 - Layout: `make pnr` has not run all nine units in one call on this tree.
-  Five units are laid out and proved on this tree's RTL (channelizer,
-  correlator, DMA, window memory, window capture); the tracking bank, the
-  register block and the scheduler passed every check on RTL from before
-  this session's review fixes and split compares; the acquisition engine
+  Six units are laid out and proved on this tree's RTL (channelizer,
+  correlator, DMA, register block, window memory, window capture); the
+  tracking bank and the scheduler passed every check on RTL from before
+  this session's review fixes; the acquisition engine
   (whole, default build) did not route (17,249 router violations when the
   router stopped, after two attempts), so no layout of it is on this
   tree's RTL. Hold buffers between registers make the layouts 1.6 to 2.6
   times their synthesized size, and the fast-corner hold slack of the
-  tracking bank (+5.4 ps) and the register block (+14.3 ps) is below the
+  tracking bank (+5.4 ps) and the register block (+13.9 ps) is below the
   repair's 20 ps margin.
 - Gate-level: no record-writing test has run to its end on the synthesized
   netlist; the simulator needs about ten hours for the shortest one.
@@ -364,9 +383,13 @@ built, with its reason.
   `TrackingWaitsBehindVerify` is not hit; each miss is analysed in
   `dv/coverage/known_misses.txt`.
 - The simulator sometimes stops with an internal fault and starts the run
-  anew; runs of `case_capture_behind_tracking_load`, `case_track_warm` and
-  `case_sched_cold_quota.reduced` ran into their wall-clock limits that way
-  on the loaded machine.
+  anew, more often on a loaded machine; runs of
+  `case_capture_behind_tracking_load`, `case_track_warm`,
+  `case_sched_cold_quota.reduced`, `sched_reserve.default`,
+  `sched_moved.default`, `sample_count_wrap.reduced` and
+  `offer_queue_overflow.reduced` ran into their wall-clock limits that way,
+  and the load run at 1:1:1:1 stopped. Each such test passed when run
+  again.
 - With fewer than 64 offsets, consecutive captures of a collection need a
   window spacing of at least (356 + 2G) × R + 302 samples; below it a
   collection captures every other window (RV2-2, `doc/scheduler.rst`).
