@@ -324,8 +324,15 @@ seconds was 3.9 GB. No clean `.ci/run` of this tree has been recorded.
 `make regress` (every top-level test on both builds, 116 runs) ran on a
 clean clone of this tree's RTL (`27ada8f`, then the same RTL at `0f35fba`
 with the corrected `period_max_collection`). It was cut short to give the
-machine to the CI run and the layouts: RESULT_RUNS. The other runs, among
-them most default-build model cases, did not run on this tree.
+machine to the CI run and the layouts. 80 of the 116 runs passed, among
+them `case_combine_edge_rows.default` and
+`case_handoff_behind_engine_job.default`, whose expected records changed
+with the held continuations, and every reduced-build run. The one failure,
+`period_max_collection.default` on its expectation from before the
+search-centre limit, passed with the corrected test.
+`offer_queue_overflow.default` passed in a separate run. The
+other 35, the default build of most directed tests and of 13 model cases,
+did not run on this tree.
 
 ## Known issues
 
@@ -347,7 +354,10 @@ built, with its reason.
   passing run (`858af63`, with other work beside it); coverage and its two
   top-level builds are the longest steps. This tree's `.ci/run` failed
   beside other work (above) and no clean run of it is recorded.
-- `make regress` on this tree's RTL was cut short: REGRESS_SHORT
+- `make regress` on this tree's RTL was cut short: 80 of 116 runs passed
+  and 35 default-build runs did not run (`offer_queue_overflow.default`
+  passed alone), among them `case_track_warm`, `case_lock_loss_reacquisition`,
+  `case_cold_acquisition` and the `irq_*` tests.
 - Timing: the whole design meets 450 MHz at the slow corner in synthesis
   (+62.0 ps, `make synth` on `27ada8f`), but the aimed 10% of the period is
   not in hand in seven units, and the synthesis report's layout estimate
