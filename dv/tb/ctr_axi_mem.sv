@@ -67,8 +67,14 @@ module ctr_axi_mem
 
   // Settings
   int unsigned b_latency[NUM_CLIENTS];
+  int unsigned b_latency_max[NUM_CLIENTS];
   int unsigned aw_stall_max;
   int unsigned w_stall_max;
+  int unsigned ready_period;
+  int unsigned aw_ready_phase;
+  int unsigned w_ready_phase;
+  int unsigned stall_run_min;
+  int unsigned stall_run_max;
   bit error_bursts[NUM_CLIENTS][int unsigned];
 
   // State
@@ -84,6 +90,9 @@ module ctr_axi_mem
   int unsigned w_stall_left;
   int unsigned longest_aw_stall;
   int unsigned longest_w_stall;
+  int unsigned longest_b_latency;
+  int unsigned aw_run_left;
+  int unsigned w_run_left;
   int unsigned w_beat;
   int unsigned next_client;
   logic [31:0] stall_state;
@@ -91,9 +100,17 @@ module ctr_axi_mem
   int unsigned failed;
 
   initial begin
-    for (int c = 0; c < NUM_CLIENTS; c++) b_latency[c] = 0;
+    for (int c = 0; c < NUM_CLIENTS; c++) begin
+      b_latency[c] = 0;
+      b_latency_max[c] = 0;
+    end
     aw_stall_max = 0;
     w_stall_max  = 0;
+    ready_period = 0;
+    aw_ready_phase = 0;
+    w_ready_phase = 0;
+    stall_run_min = 0;
+    stall_run_max = 0;
     stall_state  = 32'h9E37_79B9 ^ $urandom();
     if (stall_state == 0) stall_state = 32'h9E37_79B9;
     passed = 0;
@@ -101,6 +118,7 @@ module ctr_axi_mem
     now = 0;
     longest_aw_stall = 0;
     longest_w_stall = 0;
+    longest_b_latency = 0;
   end
 
   function automatic void check(input bit condition, input string what);
@@ -115,6 +133,28 @@ module ctr_axi_mem
   // Settings from tests and scripts
   function automatic void set_latency(input int unsigned client, input int unsigned cycles);
     b_latency[client] = cycles;
+    b_latency_max[client] = cycles;
+  endfunction
+
+  // B latency drawn afresh for every burst
+  function automatic void set_latency_range(input int unsigned client, input int unsigned low,
+                                            input int unsigned high);
+    b_latency[client] = low;
+    b_latency_max[client] = high;
+  endfunction
+
+  // AWREADY and WREADY high in one cycle of every period, each at its own phase
+  function automatic void set_ready_period(input int unsigned period, input int unsigned aw_phase,
+                                           input int unsigned w_phase);
+    ready_period = period;
+    aw_ready_phase = aw_phase % period;
+    w_ready_phase = w_phase % period;
+  endfunction
+
+  // AWREADY and WREADY low for random runs of low to high cycles, high for one cycle between runs
+  function automatic void set_stall_runs(input int unsigned low, input int unsigned high);
+    stall_run_min = low;
+    stall_run_max = high;
   endfunction
 
   // Keep the largest stall bound given
@@ -126,10 +166,14 @@ module ctr_axi_mem
   function automatic void clear_settings();
     for (int c = 0; c < NUM_CLIENTS; c++) begin
       b_latency[c] = 0;
+      b_latency_max[c] = 0;
       error_bursts[c].delete();
     end
     aw_stall_max = 0;
     w_stall_max  = 0;
+    ready_period = 0;
+    stall_run_min = 0;
+    stall_run_max = 0;
   endfunction
 
   function automatic void inject_error(input int unsigned client, input int unsigned burst);
@@ -159,6 +203,11 @@ module ctr_axi_mem
     return state;
   endfunction
 
+  // Draw a stall run length
+  function automatic int unsigned draw_run();
+    return stall_run_min + draw() % (stall_run_max - stall_run_min + 1);
+  endfunction
+
   // Pair one burst with its beats when its last beat has arrived
   function automatic void complete_burst();
     address_t address;
@@ -166,6 +215,7 @@ module ctr_axi_mem
     int last_index;
     logic [AXI_ADDR_W-4:0] index;
     logic [AXI_DATA_W-1:0] word;
+    int unsigned latency;
 
     last_index = -1;
     for (int b = 0; b < beats.size(); b++) begin
@@ -179,7 +229,12 @@ module ctr_axi_mem
     address = addresses.pop_front();
     check(last_index + 1 == int'(address.len) + 1, $sformatf(
           "burst at %h has %0d beats, awlen %0d", address.addr, last_index + 1, address.len));
-    response.due  = now + longint'(b_latency[address.id]);
+    latency = b_latency[address.id];
+    if (b_latency_max[address.id] > latency) begin
+      latency += draw() % (b_latency_max[address.id] - latency + 1);
+    end
+    if (latency > longest_b_latency) longest_b_latency = latency;
+    response.due  = now + longint'(latency);
     response.addr = address.addr;
     response.resp = address.error ? RESP_SLVERR : RESP_OKAY;
     response.data = '0;
@@ -224,6 +279,8 @@ module ctr_axi_mem
       end
       aw_stall_left = 0;
       w_stall_left = 0;
+      aw_run_left = 0;
+      w_run_left = 0;
       w_beat = 0;
       next_client = 0;
     end else begin
@@ -305,6 +362,37 @@ module ctr_axi_mem
         if (w_stall_left + 1 > longest_w_stall) longest_w_stall = w_stall_left + 1;
       end else begin
         wready_o <= 1'b1;
+      end
+
+      // Replace the ready lines by a fixed period or by random runs when either is set
+      if (ready_period != 0) begin
+        awready_o <= (now % ready_period) == aw_ready_phase;
+        wready_o  <= (now % ready_period) == w_ready_phase;
+        if (ready_period - 1 > longest_aw_stall) longest_aw_stall = ready_period - 1;
+        if (ready_period - 1 > longest_w_stall) longest_w_stall = ready_period - 1;
+      end else if (stall_run_max != 0) begin
+        if (aw_run_left != 0) begin
+          aw_run_left--;
+          awready_o <= 1'b0;
+        end else if (!awready_o) begin
+          awready_o <= 1'b1;
+        end else begin
+          aw_run_left = draw_run();
+          if (aw_run_left > longest_aw_stall) longest_aw_stall = aw_run_left;
+          aw_run_left--;
+          awready_o <= 1'b0;
+        end
+        if (w_run_left != 0) begin
+          w_run_left--;
+          wready_o <= 1'b0;
+        end else if (!wready_o) begin
+          wready_o <= 1'b1;
+        end else begin
+          w_run_left = draw_run();
+          if (w_run_left > longest_w_stall) longest_w_stall = w_run_left;
+          w_run_left--;
+          wready_o <= 1'b0;
+        end
       end
     end
   end
