@@ -34,8 +34,10 @@ Testbench
        assertions
    * - ``ctr_axi_mem``
      - ``dv/tb/ctr_axi_mem.sv``
-     - AXI4 write memory with a B latency per ID, bounded random AWREADY and
-       WREADY stalls, SLVERR on a chosen burst of a chosen ID, and protocol
+     - AXI4 write memory with a B latency per ID, fixed or drawn for each
+       burst from a range, bounded random AWREADY and WREADY stalls, ready
+       lines high in one cycle of a set period or low for random runs of a
+       set length, SLVERR on a chosen burst of a chosen ID, and protocol
        assertions
    * - ``ctr_scoreboard``
      - ``dv/tb/ctr_scoreboard.sv``
@@ -47,6 +49,10 @@ Testbench
    * - (tasks)
      - ``dv/tb/ctr_corner_tests.sv``
      - Sample time wrap and offer queue tests, included in ``ctr_tb``
+   * - (tasks)
+     - ``dv/tb/ctr_start_tests.sv``
+     - Tests of starts far behind ``START`` and of the start's settings,
+       included in ``ctr_tb``
    * - ``ctr_tb_pkg``
      - ``dv/tb/ctr_tb_pkg.sv``
      - Register map and record helpers
@@ -427,6 +433,38 @@ the same input sample.
        test also checks the wait from a ``RING_TAIL`` or ``IRQ_TIMEOUT``
        write, one event per wait and none with an empty ring.
      - Status event and clear in one cycle, every interrupt cause
+   * - ``start_catch_up_slow_bus``
+     - Channel 9 of client 2 starts warm at ``PERIOD_MAX`` with ``START``
+       60 periods before the sample count plus 2,000 samples, so its first
+       61 windows cannot settle and their miss records leave the tracking
+       bank 73 cycles apart. AWREADY is high in one cycle of 41 and WREADY
+       20 cycles later, every B response is OKAY 0 to 7 cycles after the
+       last beat, and the test consumes the 4,096-record ring every 2,000
+       cycles. ``DROP_COUNT`` must stay 0. Every window before the first
+       one opened must yield one record, with contiguous sequence numbers
+       from 0, the time of arrival on the period grid, lock state pull-in,
+       miss reason 5 and every other field zero. The count of those windows
+       is not fixed, because the epoch moves by ``LEAD_STEP`` for every pass
+       of the bank, held or not. It is taken from the epoch of the opened
+       window's NCO update: the windows that start before that epoch plus
+       settle(*R*). That epoch must be at least ``LEAD`` plus ``LEAD_STEP``
+       per window after the start's sample time, and the update must leave
+       at least 58 samples before it.
+     - The specification's bus bound for a ring below its size
+   * - ``start_catch_up_long_stalls``
+     - As ``start_catch_up_slow_bus``, with ``START`` 250 periods back and
+       AWREADY and WREADY each low for random runs of 100 to 255 cycles
+       with one high cycle between runs, on seed 5.
+     - The specification's bus bound for a ring below its size
+   * - ``start_warm_latch``
+     - Channel 3 of client 1 is started with ``START`` five periods before
+       the sample count by ``CTRL`` = 3 and, as the next APB access,
+       ``CTRL`` = 0. Windows 0 to 5 must yield miss records in pull-in with
+       miss reason 5, on the period grid, and window 6 an aborted record.
+       Channel 4 is then started by ``CTRL`` = 1 followed at once by
+       ``CTRL`` = 3, which must be a cold start: ``STATUS`` shows lock state
+       0 and windows 0 to 5 yield acquiring records with miss reason 1.
+     - A start takes enable and warm from one cycle
 
 Every top-level test compiles ``dv/tb/ctr_probe.f``, which binds four
 probes to ports that the unit chapters specify. ``ctr_acq_probe`` logs the

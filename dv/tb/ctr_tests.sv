@@ -1144,6 +1144,9 @@ task automatic run_test(input string name);
     "pps_latch": test_pps_latch();
     "irq_set_clear": test_irq_set_clear();
     "irq_threshold": test_irq_threshold();
+    "start_catch_up_slow_bus": test_start_catch_up(60, 1'b0);
+    "start_catch_up_long_stalls": test_start_catch_up(250, 1'b1);
+    "start_warm_latch": test_start_warm_latch();
     default: run_more_tests(name);
   endcase
 endtask
