@@ -373,6 +373,8 @@ endtask
 task automatic test_start_warm_latch();
   longint unsigned start;
   int unsigned seen;
+  int unsigned first_update;
+  bit opened;
   apb_data_t head;
   apb_data_t drops;
   apb_data_t status;
@@ -389,11 +391,21 @@ task automatic test_start_warm_latch();
 
   note("cold start made warm by the next access");
   seen = u_scoreboard.okay_count[LATCH_CLIENT];
+  first_update = nco_updates.size();
   latch_start(LATCH_COLD_CHANNEL, 32'h1, 32'h3, start);
+
+  // Read the lock state once the start has left the bank with its window's NCO update
+  opened = 1'b0;
   repeat (LATCH_RECORD_CYCLES) begin
-    if (u_scoreboard.okay_count[LATCH_CLIENT] >= seen + LATCH_PERIODS_BACK + 1) break;
+    for (int k = first_update; k < nco_updates.size(); k++) begin
+      if (int'(nco_updates[k].update.slot) == LATCH_COLD_CHANNEL) opened = 1'b1;
+    end
+    if (opened && u_scoreboard.okay_count[LATCH_CLIENT] >= seen + LATCH_PERIODS_BACK + 1) break;
     @(posedge clk_i);
   end
+  check(opened, $sformatf("no NCO update of channel %0d within %0d cycles of its start",
+                          LATCH_COLD_CHANNEL, LATCH_RECORD_CYCLES));
+  repeat (8) @(posedge clk_i);
   read_value(chan_addr(LATCH_CLIENT, LATCH_COLD_CHANNEL, CHAN_STATUS), status);
   check(status[1:0] == LOCK_ACQUIRING, $sformatf(
         "channel %0d STATUS %h after a cold start, lock state 0 expected", LATCH_COLD_CHANNEL,
