@@ -316,6 +316,20 @@ def check_stream_end(model, samples):
                              f"too near the end of the stream")
 
 
+def check_held_passes(case, model):
+    """A pass that tests a further window is held while the client's record queue is not empty, and a held
+    pass moves the update epoch. With no backpressure the testbench memory takes a record's burst within a
+    few bursts of the other clients, before the next pass is decided, so the model holds no pass. With
+    backpressure it cannot tell which passes are held.
+    """
+    stalled = any(axi.get("aw_stall_max", 0) or axi.get("w_stall_max", 0) for axi in case.get("axi", []))
+    slowed = {axi["client"] for axi in case.get("axi", [])}
+    for record in model.records:
+        if record.unsettled and (stalled or record.client in slowed):
+            raise CaseHazard(f"miss record {record.seq} of channel {record.channel}, which cannot settle, "
+                             f"meets backpressure on client {record.client}, so the next pass may be held")
+
+
 def check_crossing(case, model, sources, spec, log):
     """The true Doppler, the window NCO word and the measured Doppler all change sign during the run."""
     channel = spec["channel"]
@@ -501,6 +515,7 @@ def run_case(case, build="default", log=print):
     outcomes = model.run(script.writes, case["samples"])
     log(f"case: model ran in {clock.time() - started:.1f} s, {len(model.records)} records")
     check_stream_end(model, case["samples"])
+    check_held_passes(case, model)
 
     # Replay the rings
     rings, ring_outcomes = run_rings(model.records, [event for _, event in model.ring_events],

@@ -164,3 +164,21 @@ def test_window_opened_after_its_start_needs_a_known_first_output():
         channel["enable_at"] = 16
     with pytest.raises(CaseHazard, match="before its open"):
         run_case(case, log=lambda *args: None)
+
+
+def test_catch_up_under_backpressure_is_refused():
+    print("cases: windows that cannot settle on a client with backpressure stop the case writer")
+    from ctr_model.dma import CaseHazard
+    case = load_case("refill_after_enable")
+    case["axi"] = [{"client": 1, "b_latency": 600}]
+    with pytest.raises(CaseHazard, match="may be held"):
+        run_case(case, log=lambda *args: None)
+    case = load_case("refill_after_enable")
+    case["axi"] = [{"client": 3, "b_latency": 0, "aw_stall_max": 40}]
+    with pytest.raises(CaseHazard, match="may be held"):
+        run_case(case, log=lambda *args: None)
+
+    # Backpressure on a client without such windows leaves the case predictable
+    case = load_case("refill_after_enable")
+    case["axi"] = [{"client": 3, "b_latency": 600}]
+    run_case(case, log=lambda *args: None)
