@@ -317,10 +317,11 @@ def check_stream_end(model, samples):
 
 
 def check_held_passes(case, model):
-    """A pass that tests a further window is held while the client's record queue is not empty, and a held
-    pass moves the update epoch. With no backpressure the testbench memory takes a record's burst within a
-    few bursts of the other clients, before the next pass is decided, so the model holds no pass. With
-    backpressure it cannot tell which passes are held.
+    """A pass that would test a further window is held while the client's record queue is not empty, for
+    at most HOLD_MAX passes. A hold moves no epoch but delays the records that follow, and a window whose
+    holds run out is tested with its record queued behind others. With no backpressure the testbench
+    memory takes a record's burst within a few bursts of the other clients, before the next pass is
+    decided, so the model holds no pass. With backpressure it cannot tell which passes are held.
     """
     stalled = any(axi.get("aw_stall_max", 0) or axi.get("w_stall_max", 0) for axi in case.get("axi", []))
     slowed = {axi["client"] for axi in case.get("axi", [])}

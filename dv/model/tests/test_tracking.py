@@ -366,6 +366,27 @@ def test_result_epoch_moves_with_each_window_that_cannot_settle():
     assert bank.channels[0].win_unsettled
 
 
+def test_epoch_step_covers_the_held_passes():
+    print("tracking: the epoch moves 516 samples per tested window, more than 112 held passes take")
+    from ctr_model.tracking import HOLD_MAX, LEAD, LEAD_STEP, TrackingBank
+    assert (LEAD_STEP, HOLD_MAX) == (516, 112)
+    now, period, decim, half = 5000, 32768, 64, 8
+
+    # Window 1 starts settle(R) after the epoch moved once, at 5,000 + 64 + 516 + 1,280
+    start = now + 64 + 516 + 1280 + half * decim - period
+    bank = TrackingBank()
+    plan = bank.enable(0, ChannelConfig(decim=decim, offsets=16, period=period, start=start), 0, True, now)
+    assert (plan.seq, plan.epoch, plan.start) == (1, 5580, 6860)
+    bank = TrackingBank()
+    plan = bank.enable(0, ChannelConfig(decim=decim, offsets=16, period=period, start=start - 1), 0, True, now)
+    assert (plan.seq, plan.epoch) == (2, 6096)
+
+    # With every window held HOLD_MAX times, the update still leaves 58 samples before its epoch
+    for tested in (1, 2, 100, 255):
+        leaves = 74 + 73 * (HOLD_MAX + 1) * tested
+        assert 16 * (LEAD + LEAD_STEP * tested) - leaves >= 16 * 58
+
+
 def test_start_epoch_moves_with_each_window_that_cannot_settle():
     print("tracking: the update epoch of a start moves by LEAD_STEP per window that cannot settle")
     from ctr_model.constants import MISS_NOT_SETTLED
