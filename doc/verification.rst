@@ -436,20 +436,22 @@ the same input sample.
    * - ``start_catch_up_slow_bus``
      - Channel 9 of client 2 starts warm at ``PERIOD_MAX`` with ``START``
        60 periods before the sample count plus 2,000 samples, so its first
-       61 windows cannot settle and their miss records leave the tracking
-       bank 73 cycles apart. AWREADY is high in one cycle of 41 and WREADY
+       61 windows cannot settle and each yields a miss record, at most one
+       per pass of the tracking bank (73 cycles). AWREADY is high in one cycle of 41 and WREADY
        20 cycles later, every B response is OKAY 0 to 7 cycles after the
        last beat, and the test consumes the 4,096-record ring every 2,000
        cycles. ``DROP_COUNT`` must stay 0. Every window before the first
        one opened must yield one record, with contiguous sequence numbers
        from 0, the time of arrival on the period grid, lock state pull-in,
-       miss reason 5 and every other field zero. The count of those windows
-       is not fixed, because the epoch moves by ``LEAD_STEP`` for every pass
-       of the bank, held or not. It is taken from the epoch of the opened
-       window's NCO update: the windows that start before that epoch plus
-       settle(*R*). That epoch must be at least ``LEAD`` plus ``LEAD_STEP``
-       per window after the start's sample time, and the update must leave
-       at least 58 samples before it.
+       miss reason 5 and every other field zero. The epoch moves by
+       ``LEAD_STEP`` for every tested window and not for a held pass, so the
+       count of those windows follows from the sample time at which the
+       start is taken, which the test brackets by reading the sample count
+       before and after the ``CTRL`` write. The count must also equal the
+       windows that start before the opened window's epoch plus settle(*R*),
+       that epoch must be the start's sample time plus ``LEAD`` plus
+       ``LEAD_STEP`` per window, and its NCO update must leave at least 58
+       samples before it.
      - The specification's bus bound for a ring below its size
    * - ``start_catch_up_long_stalls``
      - As ``start_catch_up_slow_bus``, with ``START`` 250 periods back and

@@ -2,7 +2,7 @@
 
 // Tracking bank constants of the start rules
 localparam longint unsigned TRACK_LEAD = 64;
-localparam longint unsigned TRACK_LEAD_STEP = 5;
+localparam longint unsigned TRACK_LEAD_STEP = 516;
 localparam longint unsigned TRACK_MAX_PASSES = 255;
 localparam longint unsigned START_UPDATE_MARGIN = 58;
 
@@ -60,6 +60,21 @@ function automatic longint unsigned start_window(input longint unsigned start,
                                                  input int unsigned offsets);
   return (start + k * burst_period + TIME_MODULUS - longint'(offsets / 2) * TEST_DECIM) %
       TIME_MODULUS;
+endfunction
+
+// Windows of a warm start at a sample time that cannot settle, each tested at its own epoch
+function automatic int unsigned unsettled_windows(input longint unsigned start,
+                                                  input longint unsigned burst_period,
+                                                  input int unsigned offsets,
+                                                  input longint unsigned taken);
+  longint unsigned settled_from;
+  for (longint unsigned k = 0; k <= TRACK_MAX_PASSES; k++) begin
+    settled_from = time_sum(taken, TRACK_LEAD + TRACK_LEAD_STEP * k + 20 * TEST_DECIM);
+    if (signed_time(start_window(start, k, burst_period, offsets) - settled_from) >= 0) begin
+      return int'(k);
+    end
+  end
+  return int'(TRACK_MAX_PASSES);
 endfunction
 
 // Set up a channel with every register but START and CTRL
@@ -186,13 +201,13 @@ task automatic test_start_catch_up(input longint unsigned periods_back, input bi
   longint unsigned count_after;
   longint unsigned epoch;
   longint unsigned waited;
-  longint unsigned settled_from;
   int unsigned first_update;
   int unsigned found;
   int unsigned count;
   int unsigned missing;
   int unsigned unsettled;
-  int unsigned least_unsettled;
+  int unsigned predicted_first;
+  int unsigned predicted_last;
   apb_data_t head;
   apb_data_t drops;
   nco_update_seen_t update;
@@ -283,17 +298,15 @@ task automatic test_start_catch_up(input longint unsigned periods_back, input bi
         head, u_scoreboard.okay_count[CATCH_UP_CLIENT], count));
   check(missing == 0, $sformatf("%0d windows have no record", missing));
 
-  // Windows that start before the sample count plus the least epoch and settle(R) cannot settle
-  least_unsettled = 0;
-  for (longint unsigned k = 0; k <= TRACK_MAX_PASSES; k++) begin
-    settled_from = time_sum(count_before - COUNT_TO_NOW,
-                            TRACK_LEAD + TRACK_LEAD_STEP * k + 20 * TEST_DECIM);
-    if (signed_time(start_window(start, k, burst_period, OFFSETS) - settled_from) >= 0) break;
-    least_unsettled++;
-  end
-  check(count + missing >= least_unsettled, $sformatf(
-        "%0d windows that cannot settle yield records, at least %0d start too early",
-        count + missing, least_unsettled));
+  // Count the windows that start before their epoch plus settle(R), from either end of the start
+  predicted_first = unsettled_windows(start, burst_period, OFFSETS, count_before - COUNT_TO_NOW);
+  predicted_last = unsettled_windows(start, burst_period, OFFSETS, count_after - COUNT_TO_NOW);
+  check(predicted_first == predicted_last && predicted_first < TRACK_MAX_PASSES, $sformatf(
+        "%0d or %0d windows cannot settle, the stimulus must fix fewer than MAX_PASSES",
+        predicted_first, predicted_last));
+  check(count + missing == predicted_first, $sformatf(
+        "%0d windows that cannot settle yield records, %0d expected", count + missing,
+        predicted_first));
 
   // The opened window is the first whose start leaves settle(R) after its epoch
   if (found != 0) begin
@@ -314,9 +327,12 @@ task automatic test_start_catch_up(input longint unsigned periods_back, input bi
           "%0d windows yield miss records, %0d start before the opened window's epoch + settle(R)",
           count + missing, unsettled));
     check(signed_time(epoch - time_sum(count_before - COUNT_TO_NOW,
-                                       TRACK_LEAD + TRACK_LEAD_STEP * unsettled)) >= 0, $sformatf(
-          "epoch %0d before the start's sample time %0d + LEAD + LEAD_STEP x %0d",
-          epoch, count_before - COUNT_TO_NOW, unsettled));
+                                       TRACK_LEAD + TRACK_LEAD_STEP * unsettled)) >= 0 &&
+              signed_time(epoch - time_sum(count_after - COUNT_TO_NOW,
+                                           TRACK_LEAD + TRACK_LEAD_STEP * unsettled)) <= 0,
+          $sformatf(
+          "epoch %0d is not the start's sample time (%0d to %0d) + LEAD + LEAD_STEP x %0d",
+          epoch, count_before - COUNT_TO_NOW, count_after - COUNT_TO_NOW, unsettled));
     check(signed_time(epoch - update.now) >= longint'(START_UPDATE_MARGIN), $sformatf(
           "NCO update at sample %0d, %0d samples before its epoch %0d", update.now,
           signed_time(epoch - update.now), epoch));
