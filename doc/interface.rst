@@ -124,8 +124,9 @@ because the scheduler changes that state without a register write: a
 ``BUF_QUOTA`` write against the client's buffers in use and reservation in
 progress, and an ``OWNER`` write against a busy channel. A ``RING_TAIL``
 write is checked against ``HEAD`` as it was in the cycle before the first
-access cycle. ``HEAD`` only grows while the ring is enabled, so a write that
-names a record completed since then is refused and can be repeated.
+access cycle. ``HEAD`` never decreases until the ring is enabled again, and
+it counts OKAY responses that return after a disable. A write that names a
+record completed since then is therefore refused and can be repeated.
 
 The address space has five pages of 4 KiB.
 
@@ -398,7 +399,8 @@ Offsets are from the page base ``0x1000 * (c + 1)``.
      - RO
      - Set *s* of this client: [1:0] state (0 free, 1 armed, 2 held, 3
        releasing), [6:2] channel it was armed on, [10:8] bursts, [15:12]
-       searches queued or running, [24:16] decimation *R*
+       searches queued or running, [24:16] decimation *R*. A free set keeps the
+       channel, bursts and *R* fields from its last use (zero after reset).
    * - ``0x400 + 64n``
      - channel window
      - RW
@@ -495,7 +497,10 @@ Offsets are from the channel window ``0x400 + 64 * n`` of the owner's page.
      - ``STATUS``
      - RO
      - [1:0] lock state, [7:4] generation, [8] busy, [9] configuration
-       pending
+       pending. Busy is 1 from when the tracking bank takes the enable,
+       through the start's windows that cannot settle, until the record of
+       the channel's last outstanding window. The lock state and generation
+       of a start show once the start has left the tracking datapath.
    * - ``0x08``
      - ``PREAMBLE_LO``
      - RW

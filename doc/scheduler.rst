@@ -494,9 +494,12 @@ reset.
      - *D*\ :sub:`c` - (64 + 2\ *G*) × 256
    * - Engine result taken
      - *D*\ :sub:`c` + (64 + 2\ *G*) × 256 - ``cycles`` of the result
-   * - No client with a queued job has *D*\ :sub:`c` > 0
-     - *D*\ :sub:`c` + ``WEIGHT[c]`` × 2,048 for every client with a queued
-       job, once per cycle
+   * - The dispatcher is idle, and in the cycle before some client had a
+       queued job, none of those clients had *D*\ :sub:`c` > 0 or a stale
+       queue head, no deficit change was made or pending, and no job was
+       started or discarded
+     - *D*\ :sub:`c` + ``WEIGHT[c]`` × 2,048 for every client that had a
+       queued job in the cycle before, so at most every second cycle
    * - Queues empty and *D*\ :sub:`c` > 0
      - *D*\ :sub:`c` = 0
 

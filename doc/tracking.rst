@@ -40,7 +40,8 @@ Ports
      - Configuration epoch of a channel, one cycle per correlator result
    * - ``chan_busy_o``
      - out
-     - The channel has a window outstanding or an enable in progress
+     - The bank has taken the channel's enable and the record of its last
+       outstanding window has not yet left (``outstanding`` below)
    * - ``chan_lock_o``, ``chan_generation_o``
      - out
      - Lock state and generation of every channel
@@ -172,10 +173,14 @@ Each channel has an entry in a 24-entry state RAM and a few flops.
    * - ``lock``, ``generation``
      - 2 and 4 (flops)
      - Lock state and generation, visible on ``chan_lock_o`` and
-       ``chan_generation_o``
+       ``chan_generation_o``. Those of a start show once the start has left
+       the datapath
    * - ``outstanding``
      - 1 (flop)
-     - The channel has a window outstanding, visible on ``chan_busy_o``
+     - Set when the bank takes the enable, held through the start's windows
+       that cannot settle and while a window is outstanding, and cleared
+       with the record of the last outstanding window after a stop. Visible
+       on ``chan_busy_o``
 
 A channel that is not running shows lock state ``LOCK_ACQUIRING``.
 
@@ -627,14 +632,15 @@ threshold.
        shows first in the record of the window it opens.
    * - ``miss_reason``
      - ``MISS_NONE`` if *m*. Otherwise by ``status``: ``CORR_OK`` gives
-       ``MISS_LOW_CN0`` (``MISS_ACQUIRING`` while acquiring), ``CORR_EDGE``
+       ``MISS_LOW_CN0`` (``MISS_ACQUIRING`` when the channel was acquiring
+       before this result), ``CORR_EDGE``
        ``MISS_EDGE``, ``CORR_EMPTY`` ``MISS_ACQUIRING``, ``CORR_UNSETTLED``
        ``MISS_NOT_SETTLED``, and ``CORR_ABORTED`` or any other value
        ``MISS_ABORTED``
    * - ``doppler``
      - sat32((*x* ``C_DOPPLER`` + 2\ :sup:`23`) >> 24) in mHz, with *x* =
-       ``nco.freq`` + ``resid_freq`` if *m*, else *F* >> 16 before the
-       update (``nco.freq`` for a channel that is not running)
+       ``nco.freq`` + ``resid_freq`` if *m*, otherwise *F* >> 16 before the
+       update, or ``nco.freq`` for a channel that is not running
    * - ``doppler_rate``
      - (*W* ``C_RATE`` + 2\ :sup:`31`) >> 32 in mHz/s, with *W* after the
        measurement correction (0 for a channel that is not running)
