@@ -50,6 +50,7 @@ rtl/ctr_acq_combine.sv
 rtl/ctr_acq_engine.sv
 rtl/ctr_sched_reserve.sv
 rtl/ctr_sched_sets.sv
+rtl/ctr_sched_moved.sv
 rtl/ctr_sched_capture.sv
 rtl/ctr_sched_dispatch.sv
 rtl/ctr_sched_verify.sv

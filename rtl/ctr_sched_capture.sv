@@ -126,6 +126,7 @@ module ctr_sched_capture
   logic [NUM_CHANNELS-1:0][NUM_CHANNELS-1:0] older_q;
   logic [NUM_CHANNELS-1:0] waiting;
   generation_t [NUM_CHANNELS-1:0] generation_q;
+  logic [NUM_CHANNELS-1:0] changed;
   logic blocked;
   logic wait_start;
   logic wait_clear;
@@ -157,6 +158,9 @@ module ctr_sched_capture
   logic offer_pop;
   logic [$clog2(OFFER_DEPTH+1)-1:0] offer_count;
   acq_window_t offer_head;
+  logic offer_head_moved;
+  logic offer_moved_q;
+  logic [NUM_ACQ_SLOTS-1:0] held_moved_q;
 
   // Decoded fields
   channel_t offer_channel;
@@ -217,6 +221,24 @@ module ctr_sched_capture
       .count_o     (offer_count)
   );
 
+  // See each generation change in the cycle in which it arrives
+  for (genvar n = 0; n < NUM_CHANNELS; n++) begin : g_changed
+    assign changed[n] = chan_generation_i[n] != generation_q[n];
+  end
+
+  // Flag queued offers whose channel changed generation since they arrived
+  ctr_sched_moved #(
+      .DEPTH(OFFER_DEPTH)
+  ) u_offers_moved (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .changed_i     (changed),
+      .push_i        (acq_window_valid_i && offer_ready),
+      .push_channel_i(acq_window_i.window.channel),
+      .pop_i         (offer_pop && offer_valid),
+      .head_moved_o  (offer_head_moved)
+  );
+
   assign overflow = acq_window_valid_i && !offer_ready;
 
   // Decode the offer and the close
@@ -232,27 +254,28 @@ module ctr_sched_capture
   assign set_job = jobs_q[channel_entry(set_channel_i[0])];
   assign offer_waiting = waiting[channel_entry(offer_channel)];
   assign offer_generation = chan_generation_i[channel_entry(offer_channel)];
-  assign offer_current = offer_q.window.generation == offer_generation;
+  assign offer_current = offer_q.window.generation == offer_generation && !offer_moved_q;
   assign close_kept = !close_q.aborted && !close_q.unsettled &&
       close_job.state == JOB_COLLECTING && close_job.generation == close_q.window.generation;
   assign close_last = 3'(close_q.window.burst) + 3'd1 == close_job.bursts;
 
   // Hold a current offer whose collection still has its own capture open
   assign offer_own_capture = offer_job.state == JOB_COLLECTING && offer_job.capturing &&
-      offer_job.generation == offer_q.window.generation;
+      offer_job.generation == offer_q.window.generation && !offer_job.moved;
   assign offer_hold = step_q == STEP_WINDOW && offer_current && offer_own_capture;
 
   // Find a collection left behind by a generation change
   assign sweep_job = jobs_q[channel_entry(sweep_q)];
   assign sweep_generation = chan_generation_i[channel_entry(sweep_q)];
   assign sweep_hit = sweep_job.state == JOB_COLLECTING && !sweep_job.capturing &&
-      sweep_job.generation != sweep_generation;
+      (sweep_job.generation != sweep_generation || sweep_job.moved);
 
   // Abort the armed snapshot window of a collection whose generation changed, so
   // its close returns at once and the sweep can free it. The cycle in which the
   // window opens is skipped, because the window capture ignores an abort there.
   assign abort_hit = sweep_job.state == JOB_COLLECTING && sweep_job.capturing &&
-      sweep_job.generation != sweep_generation && !(step_q == STEP_OPEN && channel_q == sweep_q);
+      (sweep_job.generation != sweep_generation || sweep_job.moved) &&
+      !(step_q == STEP_OPEN && channel_q == sweep_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -425,12 +448,30 @@ module ctr_sched_capture
       slot_busy_q <= '0;
       held_q <= '0;
       held_offer_q <= '0;
+      offer_moved_q <= 1'b0;
+      held_moved_q <= '0;
       slot_client_q <= '0;
       slot_start_q <= '0;
       slot_freq_q <= '0;
       slot_rate_q <= '0;
     end else begin
       sweep_q <= (sweep_q == channel_t'(NUM_CHANNELS - 1)) ? '0 : sweep_q + 1'b1;
+
+      // Flag work whose channel changed generation, so that a generation that
+      // wraps around after sixteen changes never revives it
+      for (int unsigned n = 0; n < NUM_CHANNELS; n++) begin
+        if (changed[n]) begin
+          jobs_q[n].moved <= 1'b1;
+        end
+      end
+      if (changed[channel_entry(offer_channel)]) begin
+        offer_moved_q <= 1'b1;
+      end
+      for (int unsigned s = 0; s < NUM_ACQ_SLOTS; s++) begin
+        if (changed[channel_entry(held_offer_q[s].window.channel)]) begin
+          held_moved_q[s] <= 1'b1;
+        end
+      end
 
       unique case (step_q)
         STEP_IDLE: begin
@@ -443,7 +484,8 @@ module ctr_sched_capture
             step_q <= STEP_FREE;
           end else if (offer_valid) begin
             offer_q <= offer_head;
-            step_q  <= STEP_WINDOW;
+            offer_moved_q <= offer_head_moved;
+            step_q <= STEP_WINDOW;
           end
         end
 
@@ -455,14 +497,16 @@ module ctr_sched_capture
           if (offer_hold) begin
             held_q[offer_job.slot] <= 1'b1;
             held_offer_q[offer_job.slot] <= offer_q;
+            held_moved_q[offer_job.slot] <= 1'b0;
           end
           if (offer_current) begin
             if (offer_job.state == JOB_IDLE) begin
+              jobs_q[channel_entry(offer_channel)].moved <= 1'b0;
               if (slot_available) begin
                 step_q <= STEP_RESERVE;
               end
             end else if (offer_job.state == JOB_COLLECTING && !offer_job.capturing) begin
-              if (offer_job.generation == offer_q.window.generation) begin
+              if (offer_job.generation == offer_q.window.generation && !offer_job.moved) begin
                 step_q <= STEP_PREPARE;
               end else begin
                 retry_after_free_q <= 1'b1;
@@ -573,6 +617,7 @@ module ctr_sched_capture
           if (held_q[close_slot]) begin
             held_q[close_slot] <= 1'b0;
             offer_q <= held_offer_q[close_slot];
+            offer_moved_q <= held_moved_q[close_slot];
             step_q <= STEP_WINDOW;
           end
         end
@@ -604,7 +649,7 @@ module ctr_sched_capture
       ((step_q == STEP_WINDOW && offer_current &&
         ((offer_job.state == JOB_IDLE && !slot_available) ||
          (offer_job.state == JOB_COLLECTING && offer_job.capturing &&
-          offer_job.generation != offer_q.window.generation))) ||
+          (offer_job.generation != offer_q.window.generation || offer_job.moved)))) ||
        (step_q == STEP_RESERVE_WAIT && reserve_done_i && !reserve_granted_i));
   assign wait_clear = step_q == STEP_RESERVE_WAIT && reserve_done_i && reserve_granted_i;
 
@@ -638,7 +683,8 @@ module ctr_sched_capture
     for (int unsigned n = 0; n < NUM_CHANNELS; n++) begin
       overflow_eligible[n] = generation_q[n] == overflow_generation_q &&
           (jobs_q[n].state == JOB_IDLE ||
-           (jobs_q[n].state == JOB_COLLECTING && jobs_q[n].generation != overflow_generation_q));
+           (jobs_q[n].state == JOB_COLLECTING &&
+            (jobs_q[n].generation != overflow_generation_q || jobs_q[n].moved)));
     end
   end
 

@@ -129,6 +129,7 @@ module ctr_sched_dispatch
   client_t [NUM_CLIENTS-1:0] capture_owner;
   generation_t [NUM_CLIENTS-1:0] search_generation;
   client_t [NUM_CLIENTS-1:0] search_owner;
+  logic [NUM_CLIENTS-1:0] search_moved;
   logic [NUM_CLIENTS-1:0] capture_stale;
   logic [NUM_CLIENTS-1:0] search_stale;
   logic [NUM_CLIENTS-1:0] stale;
@@ -161,6 +162,25 @@ module ctr_sched_dispatch
   chan_cfg_t cfg;
   // verilator lint_on UNUSEDSIGNAL
   logic current;
+
+  // Generation changes, and whether the job being built moved on
+  generation_t [NUM_CHANNELS-1:0] generation_q;
+  logic [NUM_CHANNELS-1:0] changed;
+  logic entry_moved_q;
+  logic moved;
+
+  // See each generation change in the cycle in which it arrives
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      generation_q <= '0;
+    end else begin
+      generation_q <= chan_generation_i;
+    end
+  end
+
+  for (genvar n = 0; n < NUM_CHANNELS; n++) begin : g_changed
+    assign changed[n] = chan_generation_i[n] != generation_q[n];
+  end
 
   // Queue finished collections and searches per client
   for (genvar c = 0; c < NUM_CLIENTS; c++) begin : g_queue
@@ -198,6 +218,19 @@ module ctr_sched_dispatch
         .count_o     (search_count[c])
     );
 
+    // Flag queued searches whose channel changed generation
+    ctr_sched_moved #(
+        .DEPTH(SEARCH_DEPTH)
+    ) u_searches_moved (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .changed_i     (changed),
+        .push_i        (search_push_i[c] && search_ready[c]),
+        .push_channel_i(search_i.channel),
+        .pop_i         (search_pop[c] && search_valid[c]),
+        .head_moved_o  (search_moved[c])
+    );
+
     // Find heads whose channel moved on, captures ahead of searches
     assign backlogged[c] = capture_valid[c] || search_valid[c];
     assign capture_job[c] = jobs_i[channel_entry(capture_head[c])];
@@ -206,9 +239,9 @@ module ctr_sched_dispatch
     assign search_generation[c] = chan_generation_i[channel_entry(search_head[c].channel)];
     assign search_owner[c] = chan_owner_i[channel_entry(search_head[c].channel)];
     assign capture_stale[c] = capture_job[c].generation != capture_generation[c] ||
-        capture_owner[c] != client_t'(c);
+        capture_job[c].moved || capture_owner[c] != client_t'(c);
     assign search_stale[c] = search_head[c].generation != search_generation[c] ||
-        search_owner[c] != client_t'(c);
+        search_moved[c] || search_owner[c] != client_t'(c);
     assign stale[c] = capture_valid[c] ? capture_stale[c] : (search_valid[c] && search_stale[c]);
     assign eligible[c] = backlogged[c] && !stale[c] && deficit_q[c] > 0;
   end
@@ -323,10 +356,11 @@ module ctr_sched_dispatch
   assign generation = chan_generation_i[channel_entry(channel_q)];
   assign owner = chan_owner_i[channel_entry(channel_q)];
   assign cfg = chan_cfg_i[channel_entry(channel_q)];
-  assign current = search_q ?
+  assign moved = search_q ? entry_moved_q : job.moved;
+  assign current = !moved && (search_q ?
       (search_entry_q.generation == generation && owner == client_q && set.state == SET_HELD &&
        cfg.corr.decim == set.decim) :
-      (job.generation == generation && owner == client_q);
+      (job.generation == generation && owner == client_q));
 
   // Build the job from the kept snapshots
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -336,12 +370,17 @@ module ctr_sched_dispatch
       client_q <= '0;
       search_q <= 1'b0;
       search_entry_q <= '0;
+      entry_moved_q <= 1'b0;
       channel_q <= '0;
       store_q <= '0;
       read_count_q <= '0;
       first_q <= '0;
       job_q <= '0;
     end else begin
+      if (changed[channel_entry(channel_q)]) begin
+        entry_moved_q <= 1'b1;
+      end
+
       unique case (step_q)
         STEP_IDLE: begin
           if (start) begin
@@ -353,6 +392,7 @@ module ctr_sched_dispatch
             // Clear the entry for a capture job. The search queue's storage is not
             // reset, and the entry's set is reported in SET_RESULT.
             search_entry_q <= take_capture ? '0 : search_head[pick];
+            entry_moved_q <= !take_capture && search_moved[pick];
             channel_q <= take_capture ? capture_head[pick] : search_head[pick].channel;
             step_q <= STEP_CHECK;
           end
@@ -458,6 +498,8 @@ module ctr_sched_dispatch
   assign flight_o.search = search_q;
   assign flight_o.set = set_index;
   assign flight_o.store = store_q;
+  assign flight_o.channel = channel_q;
+  assign flight_o.moved = moved || changed[channel_entry(channel_q)];
   assign deficit_o = deficit_q;
 
   // Mark a capture job running, or idle once a stale one is freed

@@ -43,6 +43,7 @@ package ctr_sched_pkg;
     logic [1:0]               burst;
     buffer_t [MAX_BURSTS-1:0] buffer;
     logic                     capturing;
+    logic                     moved;
     sample_time_t             last_start;
   } chan_job_t;
 
@@ -112,6 +113,8 @@ package ctr_sched_pkg;
     logic       search;
     set_index_t set;
     store_t     store;
+    channel_t   channel;
+    logic       moved;
   } flight_t;
 
   // Rate step of one hypothesis, 50 Hz/s in rate-word LSBs

@@ -59,6 +59,7 @@ module ctr_sched_verify
   localparam int unsigned RATE_LATENCY = 2;
   localparam int unsigned FLIGHT_DEPTH = 4;
   localparam int unsigned QUEUE_DEPTH = 2;
+  localparam int unsigned HELD_W = $clog2(FLIGHT_DEPTH + QUEUE_DEPTH + 1);
   localparam int unsigned LEAD_W = 16;
   localparam int unsigned HALF_W = TIME_W / 2;
   localparam int unsigned ROW_W = 6;
@@ -119,13 +120,13 @@ module ctr_sched_verify
   acq_result_t result;
   last_snapshot_t snapshot;
   corr_result_t verified;
+  flight_t flight;
   logic [$clog2(FLIGHT_DEPTH+1)-1:0] flight_count;
   logic [$clog2(QUEUE_DEPTH+1)-1:0] queue_count;
   // verilator lint_on UNUSEDSIGNAL
   logic flight_valid;
   logic flight_ready;
   flight_t flight_head;
-  flight_t flight;
   logic accept;
   logic queue_ready;
   logic entry_valid;
@@ -136,6 +137,19 @@ module ctr_sched_verify
   client_t owner;
   logic [15:0] lock_threshold;
   logic current;
+
+  // Jobs of each channel from hand-over to release, and how many of the oldest
+  // moved on
+  generation_t [NUM_CHANNELS-1:0] generation_q;
+  logic [NUM_CHANNELS-1:0] changed;
+  logic [NUM_CHANNELS-1:0][HELD_W-1:0] held_q;
+  logic [NUM_CHANNELS-1:0][HELD_W-1:0] held_d;
+  logic [NUM_CHANNELS-1:0][HELD_W-1:0] moved_count_q;
+  logic [NUM_CHANNELS-1:0][HELD_W-1:0] moved_count_d;
+  logic [NUM_CHANNELS-1:0] moved_q;
+  logic head_moved;
+  logic enter;
+  logic leave;
   logic passed;
   logic signed [HYPOTHESIS_W-1:0] hypothesis_offset;
   logic signed [HYPOTHESIS_W+STEP_W-1:0] rate_offset;
@@ -190,8 +204,48 @@ module ctr_sched_verify
   assign generation = chan_generation_i[channel_entry(channel)];
   assign owner = chan_owner_i[channel_entry(channel)];
   assign lock_threshold = chan_cfg_i[channel_entry(channel)].lock_threshold;
-  assign current = job.generation == generation && owner == job.client;
+  assign head_moved = moved_q[channel_entry(channel)];
+  assign current = job.generation == generation && owner == job.client && !head_moved;
   assign passed = ver_result_i.status == CORR_OK && ver_result_i.cn0 >= lock_threshold;
+
+  // Count each channel's jobs from hand-over to release, in engine order.
+  // A generation change marks all of them moved, and the head of the queue is
+  // the oldest of its channel, so it moved on while any of them is marked.
+  assign enter = flight_push_i;
+  assign leave = take;
+
+  for (genvar n = 0; n < NUM_CHANNELS; n++) begin : g_changed
+    assign changed[n] = chan_generation_i[n] != generation_q[n];
+  end
+
+  always_comb begin
+    for (int unsigned n = 0; n < NUM_CHANNELS; n++) begin
+      held_d[n] = held_q[n] + HELD_W'(enter && flight_i.channel == channel_t'(n)) -
+          HELD_W'(leave && flight.channel == channel_t'(n));
+      moved_count_d[n] = moved_count_q[n] +
+          HELD_W'(enter && flight_i.moved && flight_i.channel == channel_t'(n)) -
+          HELD_W'(leave && flight.channel == channel_t'(n) && moved_count_q[n] != '0);
+      if (changed[n]) begin
+        moved_count_d[n] = held_d[n];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      generation_q <= '0;
+      held_q <= '0;
+      moved_count_q <= '0;
+      moved_q <= '0;
+    end else begin
+      generation_q <= chan_generation_i;
+      held_q <= held_d;
+      moved_count_q <= moved_count_d;
+      for (int unsigned n = 0; n < NUM_CHANNELS; n++) begin
+        moved_q[n] <= moved_count_d[n] != '0;
+      end
+    end
+  end
 
   // Offset the rate centre by the hypothesis
   assign hypothesis_offset = $signed(
@@ -465,6 +519,8 @@ module ctr_sched_verify
   `CTR_ASSERT(ResultHasFlight, !eng_result_valid_i || flight_valid)
   `CTR_ASSERT(HandoffNotBeforeDue, !handoff_valid_o || time_reached(handoff_o.handoff_time, due_q))
   `CTR_ASSERT(FlightRoom, !flight_push_i || flight_ready)
+  `CTR_ASSERT(LeaveHeldJob, !leave || held_q[channel_entry(flight.channel)] != '0)
+  `CTR_ASSERT(LeaveOwnChannel, !entry_valid || flight.channel == channel)
   `CTR_ASSERT(PeakInList, step_q != STEP_JOB || 4'(peak_q) < result.count)
   `CTR_ASSERT(
       WindowInSnapshot,

@@ -118,6 +118,7 @@ module ctr_sched_dispatch_tb;
 
   handed_t handed_log[$];
   longint search_done_at;
+  int searches_dropped;
 
   always @(posedge clk) begin
     if (rst_n && job_valid && job_ready) begin
@@ -125,9 +126,10 @@ module ctr_sched_dispatch_tb;
       $display("discard_push: cycle %0d, channel %0d of client %0d handed over, deficit %0d",
                cycle, job.channel, job.client, deficit[job.client]);
     end
-    if (rst_n && search_done && search_done_at < 0) begin
-      search_done_at = cycle;
+    if (rst_n && search_done) begin
+      searches_dropped++;
       $display("discard_push: cycle %0d, search of set %0d dropped", cycle, search_done_set);
+      if (search_done_at < 0) search_done_at = cycle;
     end
   end
 
@@ -138,6 +140,16 @@ module ctr_sched_dispatch_tb;
     queue_client = client;
     @(negedge clk);
     queue_push = 1'b0;
+  endtask
+
+  // Queue a search of set 0 of client 1 for one cycle, with its channel's generation
+  task automatic push_search(input channel_t channel);
+    search_push[LATE_CLIENT] = 1'b1;
+    search.set = set_id_t'(0);
+    search.channel = channel;
+    search.generation = chan_generation[channel];
+    @(negedge clk);
+    search_push = '0;
   endtask
 
   initial begin
@@ -175,6 +187,7 @@ module ctr_sched_dispatch_tb;
     checks = 0;
     cycle = 0;
     search_done_at = -1;
+    searches_dropped = 0;
 
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
@@ -232,6 +245,34 @@ module ctr_sched_dispatch_tb;
             ));
     end
     check(u_dut.search_valid == '0 && u_dut.capture_valid == '0, "both queues are empty");
+
+    // Queue a search behind another while the engine is busy, and change the
+    // channel of the second one sixteen times, so that its generation reads as before
+    $display("discard_push: queue searches on channels %0d and %0d while the engine is busy",
+             CAPTURE_CHANNEL, SEARCH_CHANNEL);
+    job_ready = 1'b0;
+    handed_log.delete();
+    searches_dropped = 0;
+    push_search(CAPTURE_CHANNEL);
+    push_search(SEARCH_CHANNEL);
+    repeat (4) @(negedge clk);
+    check(u_dut.search_count[LATE_CLIENT] == 2, "both searches wait in the queue");
+    $display("discard_push: wrap the generation of channel %0d behind the queue head",
+             SEARCH_CHANNEL);
+    for (int k = 0; k < 16; k++) begin
+      chan_generation[SEARCH_CHANNEL] = chan_generation[SEARCH_CHANNEL] + 1'b1;
+      repeat (3) @(negedge clk);
+    end
+    check(u_dut.search_count[LATE_CLIENT] == 2, "the search behind the head is still queued");
+    job_ready = 1'b1;
+    deadline = cycle + TIMEOUT_CYCLES;
+    while (cycle < deadline && (u_dut.search_valid != '0 || u_dut.step_q != 0)) @(negedge clk);
+    repeat (4) @(negedge clk);
+    check(handed_log.size() == 1 && handed_log[0].channel == CAPTURE_CHANNEL, $sformatf(
+          "%0d searches handed over, only the one on channel %0d expected", handed_log.size(),
+          CAPTURE_CHANNEL));
+    check(searches_dropped == 1, $sformatf(
+          "%0d searches dropped, the one on the wrapped channel expected", searches_dropped));
 
     $display("discard_push: %0d checks, %0d failures, %0d cycles", checks, failures, cycle);
     $display("discard_push: %0d passed, %0d failed", checks - failures, failures);

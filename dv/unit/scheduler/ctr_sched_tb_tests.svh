@@ -819,6 +819,118 @@ task automatic test_queue_corners();
   wait_buffers_free(2, 64'(4 * PERIOD * CYCLES_PER_SAMPLE));
 endtask
 
+// Change a channel's generation sixteen times, so that it reads as before
+task automatic wrap_generation(input int channel, input int client);
+  generation_t start_generation;
+  generation_t previous;
+  start_generation = chan_generation[channel];
+  for (int k = 0; k < 8; k++) begin
+    previous = chan_generation[channel];
+    write_ok(chan_base(client, channel) + 16'h00, 32'(0), 1'b0);
+    while (chan_busy[channel] || chan_generation[channel] == previous) @(posedge clk);
+    previous = chan_generation[channel];
+    write_ok(chan_base(client, channel) + 16'h00, 32'(1), 1'b0);
+    while (chan_generation[channel] == previous) @(posedge clk);
+    wait_cycles(200);
+  end
+  check(chan_generation[channel] == start_generation, $sformatf(
+        "channel %0d generation %0d after sixteen changes, started at %0d",
+        channel, chan_generation[channel], start_generation));
+endtask
+
+// Find the first report of a channel after a cycle
+function automatic int report_after(input int channel, input longint after);
+  foreach (reports_log[k]) begin
+    if (reports_log[k].channel == channel_t'(channel) && reports_log[k].at > after) return k;
+  end
+  return -1;
+endfunction
+
+// Work of a channel whose generation wrapped around is discarded
+task automatic test_wrap();
+  longint marked;
+  longint released;
+  int verified_before;
+  int handoffs_before;
+  int found;
+
+  $display("wrap: queue jobs of channels 4 and 5, channel 5 behind channel 4");
+  @(negedge clk);
+  verify_cn0 = 16'(HIGH_CN0);
+  hold_jobs = 1'b1;
+  hold_results = 1'b1;
+  start_channel(4, 0, BURSTS, in_future(OFFER_LEAD), 1'b0, 2);
+  wait_job_state(4, JOB_QUEUED, 64'(8 * PERIOD * CYCLES_PER_SAMPLE));
+  start_channel(5, 0, BURSTS, in_future(OFFER_LEAD), 1'b0, 2);
+  wait_job_state(5, JOB_QUEUED, 64'(8 * PERIOD * CYCLES_PER_SAMPLE));
+  check(u_dut.u_dispatch.capture_head[0] == 5'd4, "channel 4 heads the queue of client 0");
+
+  $display("wrap: wrap the generation of channel 5 while it waits behind channel 4");
+  marked = cycle;
+  wrap_generation(5, 0);
+  @(negedge clk);
+  hold_jobs = 1'b0;
+  wait_job_state(4, JOB_RUNNING, 10_000);
+
+  $display("wrap: wrap the generation of channel 4 while its job runs");
+  wrap_generation(4, 0);
+  verified_before = verify_jobs;
+  handoffs_before = u_track.accepted_handoffs;
+  released = cycle;
+  @(negedge clk);
+  hold_results = 1'b0;
+  wait_cycles(150_000);
+  foreach (jobs_log[k]) begin
+    if (jobs_log[k].at > marked && jobs_log[k].channel == 5'd5) begin
+      check(1'b0, $sformatf("job of channel 5 reached the engine at cycle %0d after its wrap",
+                            jobs_log[k].at));
+    end
+  end
+  check(report_after(5, marked) < 0, "no report of the discarded job of channel 5");
+  found = report_after(4, released);
+  check(found >= 0 && !reports_log[found].found, "running job of channel 4 reported not found");
+  check(verify_jobs == verified_before, $sformatf(
+        "%0d verifications after the wrap", verify_jobs - verified_before));
+  check(u_track.accepted_handoffs == handoffs_before, "no hand-off after the wrap");
+  stop_channel(4, 0);
+  stop_channel(5, 0);
+  wait_buffers_free(0, 64'(4 * PERIOD * CYCLES_PER_SAMPLE));
+
+  $display("wrap: hold the verification of channel 6 with the result of channel 7 queued");
+  @(negedge clk);
+  hold_jobs = 1'b1;
+  hold_verify = 1'b1;
+  start_channel(6, 0, BURSTS, in_future(OFFER_LEAD), 1'b0, 2);
+  wait_job_state(6, JOB_QUEUED, 64'(8 * PERIOD * CYCLES_PER_SAMPLE));
+  start_channel(7, 0, BURSTS, in_future(OFFER_LEAD), 1'b0, 2);
+  wait_job_state(7, JOB_QUEUED, 64'(8 * PERIOD * CYCLES_PER_SAMPLE));
+  @(negedge clk);
+  hold_jobs = 1'b0;
+  wait_job_state(6, JOB_VERIFYING, 200_000);
+  marked = cycle + 200_000;
+  while (cycle < marked && u_dut.u_verify.queue_count != 2) @(posedge clk);
+  check(u_dut.u_verify.queue_count == 2, "result of channel 7 waits in the verification queue");
+
+  $display("wrap: wrap the generation of channel 7 while its result is queued");
+  wrap_generation(7, 0);
+  handoffs_before = u_track.accepted_handoffs;
+  released = cycle;
+  @(negedge clk);
+  hold_verify = 1'b0;
+  wait_cycles(50_000);
+  found = report_after(6, released);
+  check(found >= 0 && reports_log[found].found, "current job of channel 6 hands off");
+  found = report_after(7, released);
+  check(found >= 0 && !reports_log[found].found, "queued result of channel 7 reported not found");
+  check(u_track.accepted_handoffs == handoffs_before + 1, $sformatf(
+        "%0d hand-offs after the wrap, expected 1", u_track.accepted_handoffs - handoffs_before));
+  @(negedge clk);
+  verify_cn0 = 16'(LOW_CN0);
+  stop_channel(6, 0);
+  stop_channel(7, 0);
+  wait_buffers_free(0, 64'(4 * PERIOD * CYCLES_PER_SAMPLE));
+endtask
+
 task automatic run_test(input string name);
   int weights[NUM_CLIENTS];
   int windows;
@@ -846,6 +958,7 @@ task automatic run_test(input string name);
     "consecutive": test_consecutive();
     "long_period": test_long_period();
     "queue_corners": test_queue_corners();
+    "wrap": test_wrap();
     "reserve": test_saturation(weights, 1, 64'd4_500_000, 0.15, 1'b1);
     "fairness": test_saturation(weights, windows, window_cycles, 0.05, 1'b1);
     default: begin

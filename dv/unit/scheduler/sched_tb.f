@@ -13,6 +13,7 @@ rtl/ctr_regs_client.sv
 rtl/ctr_regs_mgmt.sv
 rtl/ctr_regs_pages.sv
 rtl/ctr_regs.sv
+rtl/ctr_sched_moved.sv
 rtl/ctr_sched_capture.sv
 rtl/ctr_sched_sets.sv
 rtl/ctr_sched_dispatch.sv
