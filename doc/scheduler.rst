@@ -76,8 +76,8 @@ the close waits, and the offer is held as described in `Held continuations`_
 and decided when the close is taken. Either way the same window is
 captured.
 
-An offer is ignored when its generation differs from the channel's present
-generation, or when the channel's job is queued, running or verifying.
+An offer is ignored when it is of an old generation (see `Generations`_), or
+when the channel's job is queued, running or verifying.
 
 A collection reserves everything it needs before it starts, so a quota never
 fills with partial jobs. When the channel is idle, the offer starts a
@@ -126,9 +126,9 @@ When the pool grants, the job enters the collecting state with the granted
 buffers in the order the pool returns them (buffer *k* holds burst *k*), and
 the same window is captured as burst 0.
 
-A collecting job whose generation differs from the offer's generation is
-stale. If none of its captures is open, its buffers and slot are freed and the
-offer is then treated as for an idle channel. Otherwise the offer is skipped
+A collecting job of an old generation is stale. If none of its captures is
+open, its buffers and slot are freed and the offer is then treated as for an
+idle channel. Otherwise the offer is skipped
 and counted. A collecting job is also cancelled, with its buffers and slot
 freed, as soon as its channel's generation changes and none of its captures
 is open, so a disabled or reassigned channel never keeps buffers.
@@ -301,8 +301,7 @@ Only skips count.
    * - Finds the offer queue full
      - Skipped and counted, whatever its generation. The channel waits if
        its job is idle or an older collection.
-   * - Generation differs from the channel's present generation when it is
-       taken
+   * - Of an old generation when it is taken
      - Ignored
    * - Channel's job is queued, running or verifying
      - Ignored
@@ -468,9 +467,8 @@ other clients' turns.
 
 Before any dispatch, the scheduler discards a job at the head of a client's
 queues whose channel moved on, without waiting for the engine. A capture job
-moved on when its generation differs from the channel's present generation or
-the channel's owner is no longer the job's client. Its buffers are freed and
-no result is reported. A search moved on under the same rules, or when its
+moved on when it is of an old generation or the channel's owner is no longer
+the job's client. Its buffers are freed and no result is reported. A search moved on under the same rules, or when its
 set is not held or the channel's active *R* differs from the set's. It is
 dropped and counts as finished for its set.
 
@@ -555,9 +553,8 @@ its result enters the queue.
 For each result the scheduler checks the first
 min(``verify_count``, ``count``) peaks in the order of the peak list, which
 is strongest first. Before each check, and again before a hand-off, it
-compares the job's generation with the channel's present generation and the
-job's client with the channel's owner. A mismatch ends the job at once with
-``found`` = 0.
+checks that the job is not of an old generation and that the job's client is
+the channel's owner. Otherwise the job ends at once with ``found`` = 0.
 
 A check is one correlator verification job with ``close`` set to the kept
 close event of burst *B* - 1 (with the job's ``cfg``, so 64 offsets),
@@ -616,7 +613,7 @@ The tracking bank answers every hand-off with an acknowledgement, and it
 discards a hand-off whose generation no longer matches. The result is found
 when the bank accepts it, and the acknowledgement's sequence number is
 reported. When no peak passes, when the bank refuses the hand-off, or when
-the generation no longer matches, the result is reported with ``found`` = 0.
+the job is of an old generation, the result is reported with ``found`` = 0.
 
 Hand-off time
 -------------
@@ -751,6 +748,14 @@ hand-off or makes a new configuration active. Accepting a hand-off is the
 point at which the channel leaves acquisition, so the generation changes once
 there and not again when the pull-in window opens. The scheduler discards work of
 an old generation at every stage.
+
+Work is of an old generation when its channel's generation has changed at
+least once since the work took it. Because the 4-bit generation reads the same
+again after 16 changes, the scheduler does not decide by the value alone.
+Every offer, held offer, job, queued search and engine result carries a flag
+that each later change of its channel's generation sets. A stage treats the
+work as old when its flag is set or its generation differs from the channel's
+present generation, so every change counts, however many follow it.
 
 .. list-table::
    :header-rows: 1
