@@ -778,7 +778,8 @@ changes, ``seq`` is 0, ``misses`` and ``hits`` are 0, and the state is *T* = 64
 ``chan_cfg.start``, *F* = ``centre_freq`` × 2\ :sup:`16`, *W* =
 ``centre_rate``, *J* = 0. With ``warm`` = 0 the lock state is
 ``LOCK_ACQUIRING``, and with ``warm`` = 1 it is ``LOCK_PULL_IN``, so an almanac
-prediction is tracked at once. The first window is built as in "Next window"
+prediction is tracked at once. A start takes enable and warm from the cycle in
+which the bank takes the enable, and a later CTRL write does not change it. The first window is built as in "Next window"
 with *s* = 0, where ``now_i`` is sampled when the bank takes the enable. Its
 sequence number is 0. The update epoch of window *p* of the start, counted
 from 0 over the windows that cannot settle, is

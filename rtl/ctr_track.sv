@@ -270,7 +270,8 @@ module ctr_track
       end else if (take_stop) begin
         skid_q.op <= OP_STOP;
       end else begin
-        skid_q.op <= OP_START;
+        skid_q.op   <= OP_START;
+        skid_q.warm <= cfg_pad[start_channel].warm;
       end
     end
   end

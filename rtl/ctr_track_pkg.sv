@@ -89,6 +89,7 @@ package ctr_track_pkg;
     logic [7:0]              pass;
     channel_t                channel;
     logic [EPOCH_LEAD_W-1:0] epoch_lead;
+    logic                    warm;
 
     // Channel flags when taken
     logic        running;

@@ -641,7 +641,7 @@ module ctr_track_update
         end
 
         if (t.op == OP_START) begin
-          tok_d[ST_MEAS].lock_new   = cfg_meas.warm ? LOCK_PULL_IN : LOCK_ACQUIRING;
+          tok_d[ST_MEAS].lock_new   = t.warm ? LOCK_PULL_IN : LOCK_ACQUIRING;
           tok_d[ST_MEAS].misses_new = '0;
           tok_d[ST_MEAS].hits_new   = '0;
         end else if (t.op == OP_RESULT && t.running) begin

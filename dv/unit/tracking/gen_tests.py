@@ -110,6 +110,14 @@ class Scenario:
         if wait:
             self.wait(wait)
 
+    # CTRL enable and warm together, written at once
+    def ctrl_word(self, c, enable, warm, wait=0):
+        self.stim.append("ctrl {:x} {:x} {:x}".format(c, enable, warm))
+        self.active[c] = self.active[c].copy(enable=enable, warm=warm)
+        self.settle_enable(c)
+        if wait:
+            self.wait(wait)
+
     def wait(self, cycles):
         self.stim.append("wait {:x}".format(cycles))
 
@@ -1015,6 +1023,37 @@ def test_catch_up(seed, carrier_phase):
     return sc
 
 
+def test_warm_write(seed, carrier_phase):
+    """A start takes warm from the cycle in which it takes the enable, not from a
+    CTRL write that follows at once."""
+    sc = start_scenario("warm_write", seed, carrier_phase)
+    period = 32_768
+    now = 2_000_000
+    sc.set_now(now)
+    first = tm.mask(now - 5 * period, 48)
+
+    # Warm start, then CTRL = 0 at the next access
+    sc.truth[3] = Truth(first, period, 0.0, 0.0)
+    sc.write_cfg(3, tracking_cfg(period, first, 0.0, 0.0, warm=0, owner=2, enable=0), wait=20)
+    sc.ctrl_word(3, 1, 1, wait=1)
+    sc.ctrl_word(3, 0, 0, wait=2_000)
+    mine = channel_records(sc, 3)
+    assert mine[0]["lock_state"] == tm.PULL_IN and mine[0]["miss_reason"] == tm.MISS_NOT_SETTLED
+    sc.result(3, status=tm.CORR_ABORTED)
+    assert not sc.bank.ch[3].outstanding and not sc.bank.ch[3].running
+
+    # Cold start, then CTRL = 3 at the next access
+    sc.truth[4] = Truth(first, period, 0.0, 0.0)
+    sc.write_cfg(4, tracking_cfg(period, first, 0.0, 0.0, warm=0, owner=3, enable=0), wait=20)
+    sc.ctrl_word(4, 1, 0, wait=1)
+    sc.ctrl_word(4, 1, 1, wait=2_000)
+    mine = channel_records(sc, 4)
+    assert mine[0]["lock_state"] == tm.ACQUIRING and mine[0]["miss_reason"] == tm.MISS_ACQUIRING
+    assert sc.bank.ch[4].lock == tm.ACQUIRING
+    sc.result(4, status=tm.CORR_EMPTY)
+    return sc
+
+
 def test_offer_margin(seed, carrier_phase):
     """After a result an offered window opens when its snapshot epoch lies
     OFFER_MARGIN samples after the update epoch and not one sample less, while
@@ -1074,6 +1113,7 @@ TESTS = {
     "handoff_long": test_handoff_long,
     "catch_up": test_catch_up,
     "offer_margin": test_offer_margin,
+    "warm_write": test_warm_write,
 }
 
 

@@ -558,6 +558,14 @@ module tb_track;
           $display("tracking %s: update epochs checked against the cycle count %0d", test_name,
                    value);
         end
+        "ctrl": begin
+          int unsigned channel;
+          int unsigned warm;
+          void'($sscanf(line, "ctrl %h %h %h", channel, value, warm));
+          @(negedge clk_i);
+          chan_cfg[channel].enable = value[0];
+          chan_cfg[channel].warm = warm[0];
+        end
         "wait": begin
           void'($sscanf(line, "wait %h", value));
           repeat (value) @(posedge clk_i);
