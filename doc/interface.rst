@@ -717,8 +717,13 @@ A record is dropped and counted in its client's ``DROP_COUNT`` when, at the
 cycle it leaves the tracking bank, its client's ring is disabled or stopped,
 or the ring's occupancy counting queued and outstanding records (the records
 accepted since the ring was enabled, less ``TAIL``) equals the ring size, or
-the client's queue is full. The DMA never holds up the
-tracking bank, so one client's ring can never delay another client's records.
+the client's queue is full. The DMA never stalls the record port of the
+tracking bank. The bank tests a channel's next window that cannot settle only
+while the owner's queue is empty (``record_queue_empty_o`` of the DMA, one bit
+per client, registered from the queue's count), so
+a queue holds at most one such record of each channel. The pacing reads only
+the channel's own client's queue, so one client's ring can never delay
+another client's records.
 A SLVERR or DECERR response stops the client's ring and sets
 ``RING_STATUS[2]`` and the bus-error interrupt. In that cycle the record of
 the failed burst, the records still outstanding behind it, the queued records
@@ -728,7 +733,8 @@ stopped ring, whatever its code. ``ERROR_COUNT`` counts every SLVERR and
 DECERR response. To restart the ring, you disable it, wait until it reports
 idle and enable it again. The other rings carry on.
 
-No record of a ring whose occupancy stays below its size is lost while every
+No record of a ring whose occupancy stays below its size is lost, the records
+of windows that cannot settle included, while every
 B response of that client returns within 24 burst periods, that is within
 the time in which the tracking bank can emit 24 records, and ``awready`` and
 ``wready`` are each never low for more than 512 consecutive cycles. Records

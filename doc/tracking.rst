@@ -71,6 +71,9 @@ Ports
    * - ``lock_lost_valid_o``, ``lock_lost_channel_o``
      - out
      - Loss of lock of a channel, one cycle
+   * - ``record_queue_empty_i``
+     - in
+     - The DMA's record queue of each client is empty, one bit per client
 
 Notation
 --------
@@ -530,14 +533,15 @@ the window and its NCO update are:
 
 .. code-block:: text
 
-   E      = close.close_time + EPOCH + LEAD_STEP * p   update epoch after a result
-   start  = ((T' + 32) >> 6) - h * R                  mod 2^48
+   E      = close.close_time + EPOCH + LEAD_STEP * (p + q)   update epoch after a result
+   start  = ((T' + 32) >> 6) - h * R                        mod 2^48
    Tn     = T' >> 6
    fE     = wrap48(F' - ((W' * sat32(s48(Tn - E))) >> 16))
    fS     = wrap48(F' - ((W' * sat32(s48(Tn - start))) >> 16))
 
 Here *p* counts the windows of this result that could not settle before the
-one being built, from 0 (see below). The time from *E* to the window is
+one being built, from 0 (see below), and *q* the passes held before it (see
+"Windows that cannot settle"). The time from *E* to the window is
 limited to 2\ :sup:`31` - 1 samples in *fE*. With a period of more than
 about 2\ :sup:`31` samples and a rate that is not zero, the NCO frequency at
 the window then differs from *F'*.
@@ -564,17 +568,18 @@ settle"). The state is then propagated by
 one more period (*s* = *P*) and the test is repeated for the following
 window, with its own *G*. If a hand-off is still pending and ``seq_h``
 equals the sequence number of that following window, the hand-off is taken
-there instead, as above. *E* moves by ``LEAD_STEP`` for each window that
-could not settle, after a result as after a start (see "Enable and
-disable"), because the datapath takes 73 cycles to test each further window,
-less than the 80 cycles by which the epoch moves.
+there instead, as above. *E* moves by ``LEAD_STEP`` for every further pass,
+whether it tests a window or is held, after a result as after a start (see
+"Enable and disable"), because each pass takes 73 cycles, less than the 80
+cycles by which the epoch moves.
 
 After ``MAX_PASSES`` windows that cannot settle, the next window is opened
 where it is, even if it fails the test as well. It then carries
 ``win_unsettled``, so its result is read as unsettled and its record is never
 reported as measured. This happens only when a start names a ``START`` more
 than 255 periods in the past, and again after the result of such a window
-while its grid is still more than 255 periods behind.
+while its grid is still more than 255 periods behind. Held passes do not
+count toward ``MAX_PASSES``.
 
 Because an offered window passes the test on its snapshot start, the
 snapshot's own update epoch, 20 *R* before the snapshot start, is at least
@@ -696,6 +701,20 @@ Such a window changes neither ``misses`` nor ``hits``, because the channel
 did not try to measure it. The flags of a hand-off or a new configuration go
 to the window that is opened.
 
+The bank tests a further window of channel *c* only while
+``record_queue_empty_i[chan_owner_i[c]]`` is high in the cycle in which the
+previous pass leaves the datapath, 47 cycles after that pass's record.
+Otherwise the next pass is held: it tests no window, writes no record and
+changes no channel state, and the channel passes through the datapath again
+73 cycles later. The first pass of a result or a start is never held, and
+neither is a pass of a hand-off search. A channel therefore has at most one
+of these records in its client's record queue at a time, so the queue of 24
+records cannot overflow from them, and the pace of a channel depends only on
+its own client's ring. When a stop of the channel is pending in the cycle in
+which a held pass is decided, that pass ends the catch-up. It tests and opens
+no window and writes no record, the channel is left with no window
+outstanding, and the stop is then taken without an abort.
+
 The NCO latch of a window refers to input sample ``nco.sample_time``, the
 sample that completed the window's first decimated output, and not to the
 preamble. The carrier phase is therefore advanced from that sample to the
@@ -782,11 +801,12 @@ prediction is tracked at once. A start takes enable and warm from the cycle in
 which the bank takes the enable, and a later CTRL write does not change it. The first window is built as in "Next window"
 with *s* = 0, where ``now_i`` is sampled when the bank takes the enable. Its
 sequence number is 0. The update epoch of window *p* of the start, counted
-from 0 over the windows that cannot settle, is
+from 0 over the windows that cannot settle, with *q* passes held before it
+(see "Windows that cannot settle"), is
 
 .. code-block:: text
 
-   E(p) = now_i + LEAD + LEAD_STEP * p
+   E(p) = now_i + LEAD + LEAD_STEP * (p + q)
 
 So the update of the window that is opened always leaves the bank at least
 58 samples before its epoch, and the slot has settle(*R*) samples to refill
@@ -819,7 +839,9 @@ one stop, with its abort and generation change, and then a new start after
 the aborted window's record. A pending stop waits for the channel's input in
 the datapath, for at most one result and two hand-offs of the channel that
 reach the head of their streams first, and for the inputs of the other
-channels ahead of it in the order below. It leaves the datapath within
+channels ahead of it in the order below. A held pass ends the channel's
+input when a stop is pending, so holds do not lengthen this wait. The stop
+leaves the datapath within
 (``MAX_PASSES`` + 2 ``HANDOFF_PASSES`` + 2)(73 + 24) = 37,345 cycles of the
 first low cycle, and an assertion in the bank checks this bound.
 
@@ -828,8 +850,8 @@ Order of inputs
 
 The datapath takes at most one input per cycle, in this priority:
 
-#. a state still being propagated (windows that cannot settle, hand-off
-   search),
+#. a state still being propagated (windows that cannot settle, held passes,
+   hand-off search),
 #. the correlator result at the head of its stream,
 #. the hand-off,
 #. a stop, lowest channel first,
@@ -852,10 +874,11 @@ fixed:
      - 1
    * - Record and loss-of-lock pulse
      - 26
-   * - Record of the *p*-th window after the input that cannot settle
-     - 26 + 73 *p*
+   * - Record of the *p*-th window after the input that cannot settle, with
+       *q* passes held before it
+     - 26 + 73 (*p* + *q*)
    * - Window (queued), NCO update, acquisition window, ack, abort
-     - 74, plus 73 for each further propagation
+     - 74, plus 73 for each further pass
 
 The records of one channel leave in window order, with contiguous
 sequence numbers from 0 at the enable. Records of different channels can
@@ -905,9 +928,11 @@ correlator and hand-off searches are in place.
      - 51,270
 
 So the update of the first window of a loop leaves at least 14,266 cycles
-before its epoch. Each window that cannot settle adds 73 cycles and moves *E*
-by ``LEAD_STEP`` samples (80 cycles), so the margin only grows with the
-number of windows tested. The terms are bounded as follows.
+before its epoch. Each further pass, whether it tests a window that cannot
+settle or is held, adds 73 cycles and moves *E* by ``LEAD_STEP`` samples
+(80 cycles), so the margin only grows with the number of passes. A record
+queue that drains slowly therefore delays the window that is opened, but
+never makes its update late. The terms are bounded as follows.
 
 * A close waits until both lanes are past its ``close_time``. Every slot
   completes an output within 256 samples of its last one, and the output

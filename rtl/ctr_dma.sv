@@ -12,6 +12,7 @@ module ctr_dma
     input  record_t                        record_i,
     input  ring_cfg_t    [NUM_CLIENTS-1:0] ring_cfg_i,
     output ring_status_t [NUM_CLIENTS-1:0] ring_status_o,
+    output logic         [NUM_CLIENTS-1:0] record_queue_empty_o,
     output logic                           m_axi_awvalid_o,
     input  logic                           m_axi_awready_i,
     output logic         [   AXI_ID_W-1:0] m_axi_awid_o,
@@ -45,6 +46,7 @@ module ctr_dma
   logic [NUM_CLIENTS-1:0] accept;
   logic [NUM_CLIENTS-1:0] eligible;
   logic [NUM_CLIENTS-1:0] pending;
+  logic [NUM_CLIENTS-1:0] queue_empty;
   logic [NUM_CLIENTS-1:0] issue;
   logic [NUM_CLIENTS-1:0] response;
   logic [NUM_CLIENTS-1:0][QUEUE_PTR_W-1:0] write_ptr;
@@ -99,12 +101,22 @@ module ctr_dma
         .read_ptr_o      (read_ptr[c]),
         .eligible_o      (eligible[c]),
         .pending_o       (pending[c]),
+        .queue_empty_o   (queue_empty[c]),
         .issue_i         (issue[c]),
         .issue_index_o   (issue_index[c]),
         .response_i      (response[c]),
         .response_error_i(response_error),
         .status_o        (ring_status_o[c])
     );
+  end
+
+  // Tell the tracking bank which record queues are empty
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_queue_empty_o <= '1;
+    end else begin
+      record_queue_empty_o <= queue_empty;
+    end
   end
 
   // Pick the next client after the last one served

@@ -19,6 +19,7 @@ module ctr_dma_ring
     output logic         [ QUEUE_PTR_W-1:0] read_ptr_o,
     output logic                            eligible_o,
     output logic                            pending_o,
+    output logic                            queue_empty_o,
     input  logic                            issue_i,
     output logic         [RING_INDEX_W-1:0] issue_index_o,
     input  logic                            response_i,
@@ -160,6 +161,7 @@ module ctr_dma_ring
     end
   end
 
+  assign queue_empty_o = queued_q == '0;
   assign write_ptr_o = write_ptr_q;
   assign read_ptr_o = read_ptr_q;
   assign issue_index_o = RING_INDEX_W'(head_q) + RING_INDEX_W'(outstanding_q);

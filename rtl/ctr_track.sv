@@ -44,7 +44,8 @@ module ctr_track
     output client_t                         record_client_o,
     output record_t                         record_o,
     output logic                            lock_lost_valid_o,
-    output channel_t                        lock_lost_channel_o
+    output channel_t                        lock_lost_channel_o,
+    input  logic         [ NUM_CLIENTS-1:0] record_queue_empty_i
 );
 
   // Tokens, results and configuration words are read a few fields at a time.
@@ -70,6 +71,7 @@ module ctr_track
   logic        [   CHAN_SPAN-1:0] outstanding_pad;
   logic        [   CHAN_SPAN-1:0] inflight_pad;
   logic        [   CHAN_SPAN-1:0] pending_pad;
+  logic        [   CHAN_SPAN-1:0] stop_pending_pad;
   logic        [   CHAN_SPAN-1:0] cfg_pending_pad;
   lock_state_e [   CHAN_SPAN-1:0] lock_pad;
   generation_t [   CHAN_SPAN-1:0] generation_pad;
@@ -80,6 +82,7 @@ module ctr_track
   assign outstanding_pad = CHAN_SPAN'(outstanding_q);
   assign inflight_pad = CHAN_SPAN'(inflight_q);
   assign pending_pad = CHAN_SPAN'(pending_q);
+  assign stop_pending_pad = CHAN_SPAN'(stop_pending_q);
   assign cfg_pending_pad = CHAN_SPAN'(cfg_pending_i);
   assign lock_pad = $bits(lock_pad)'(lock_q);
   assign generation_pad = $bits(generation_pad)'(generation_q);
@@ -232,17 +235,34 @@ module ctr_track
     end
   end
 
+  // Hold a further window while the owner's record queue is not empty
+  // Each channel then has at most one catch-up record in its client's queue. The
+  // queue flag is read only into the token, never into the input choice.
+  logic hold_pass;
+
+  assign hold_pass = out_token.op != OP_HANDOFF &&
+      !record_queue_empty_i[owner_pad[out_token.channel]];
+
   // Load the token only when an input is taken, so that the wide input
   // multiplexer is not evaluated while the bank is idle
+  // A held pass leaves the propagation state and the pass count alone, and moves
+  // the epoch base by LEAD_STEP so that the lead keeps its width.
   always_ff @(posedge clk_i) begin
     if (recirculate) begin
       skid_q <= out_token;
       skid_q.first <= 1'b0;
-      skid_q.pass <= out_token.pass + 8'd1;
-      skid_q.epoch_lead <= out_token.epoch_lead + EPOCH_LEAD_W'(LEAD_STEP);
-      skid_q.prop_toa <= out_token.toa_next;
-      skid_q.prop_freq <= out_token.freq_next;
-      skid_q.prop_rate <= out_token.rate_next;
+      skid_q.held <= hold_pass;
+      skid_q.held_stop <= hold_pass && stop_pending_pad[out_token.channel];
+      if (out_token.held) begin
+        skid_q.now <= out_token.now + TIME_W'(LEAD_STEP);
+        skid_q.close_time <= out_token.close_time + TIME_W'(LEAD_STEP);
+      end else begin
+        skid_q.pass <= out_token.pass + 8'd1;
+        skid_q.epoch_lead <= out_token.epoch_lead + EPOCH_LEAD_W'(LEAD_STEP);
+        skid_q.prop_toa <= out_token.toa_next;
+        skid_q.prop_freq <= out_token.freq_next;
+        skid_q.prop_rate <= out_token.rate_next;
+      end
     end else if (take_new) begin
       skid_q            <= '0;
       skid_q.first      <= 1'b1;
@@ -368,7 +388,7 @@ module ctr_track
   logic record_skip;
 
   assign record_first = update_valid && record_token.first && record_token.op == OP_RESULT;
-  assign record_skip = update_valid && !record_token.first &&
+  assign record_skip = update_valid && !record_token.first && !record_token.held &&
       (record_token.op == OP_RESULT || record_token.op == OP_START);
   assign record_valid = record_first || record_skip;
 
@@ -456,8 +476,8 @@ module ctr_track
 
   assign exit_channel = out_token.channel;
   assign exit_cfg = cfg_pad[exit_channel];
-  assign exit_open = finish && ((out_token.op == OP_RESULT && out_token.running) ||
-      out_token.op == OP_START);
+  assign exit_open = finish && !out_token.held &&
+      ((out_token.op == OP_RESULT && out_token.running) || out_token.op == OP_START);
   assign handoff_accepted = out_token.accept && out_token.handoff_done;
   assign pending_after = (out_token.op == OP_RESULT) && out_token.pending &&
       !(out_token.take_handoff || out_token.restart);
@@ -541,6 +561,12 @@ module ctr_track
 
       if (finish) begin
         inflight_q[exit_channel] <= 1'b0;
+
+        // A held pass ends only for a pending stop, and opens no window
+        if (out_token.held) begin
+          outstanding_q[exit_channel] <= 1'b0;
+        end
+
         case (out_token.op)
           OP_RESULT: begin
             if (out_token.running) begin
@@ -699,6 +725,9 @@ module ctr_track
   `CTR_ASSERT(result_hold_a, 32'(result_wait_q) <= RESULT_HOLD_MAX)
   `CTR_ASSERT(stop_start_a, take_start |-> !stop_pending_q[take_channel])
   `CTR_ASSERT(stop_flags_a, (stop_pending_q & ~(running_q | starting_q)) == '0)
+  `CTR_ASSERT(held_later_a,
+              skid_valid_q && skid_q.held |-> !skid_q.first && skid_q.op != OP_HANDOFF)
+  `CTR_ASSERT(held_end_a, finish && out_token.held |-> out_token.held_stop)
   `CTR_ASSERT_KNOWN(record_valid_known_a, record_valid_o)
   `CTR_ASSERT_KNOWN(open_valid_known_a, open_valid_o)
   // verilator lint_on SYNCASYNCNET

@@ -16,7 +16,8 @@ package ctr_track_pkg;
   localparam int unsigned C_RATE = 184_172_677;
   localparam int unsigned K_NUM_W = 57;
 
-  // Epoch lead of a token, up to UPDATE_EPOCH plus LEAD_STEP for each pass
+  // Epoch lead of a token, up to UPDATE_EPOCH plus LEAD_STEP for each tested pass
+  // A held pass moves the epoch base instead, so the lead stays within its width.
   localparam int unsigned EPOCH_LEAD_W = 13;
 
   // Widths of the state
@@ -89,6 +90,8 @@ package ctr_track_pkg;
     logic [7:0]              pass;
     channel_t                channel;
     logic [EPOCH_LEAD_W-1:0] epoch_lead;
+    logic                    held;
+    logic                    held_stop;
     logic                    warm;
 
     // Channel flags when taken

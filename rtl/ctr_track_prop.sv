@@ -457,7 +457,7 @@ module ctr_track_prop
       tok_d[ST_SEL].settle = (16'(cfg_sel.corr.decim) << 4) + (16'(cfg_sel.corr.decim) << 2);
       tok_d[ST_SEL].handoff_margin = 16'(UPDATE_EPOCH) + (16'(cfg_sel.corr.decim) << 4) +
           (16'(cfg_sel.corr.decim) << 2);
-      tok_d[ST_SEL].open_seq = t.open_seq + 32'd1;
+      tok_d[ST_SEL].open_seq = t.held ? t.open_seq : t.open_seq + 32'd1;
       if (t.first) begin
         tok_d[ST_SEL].prop_toa = t.state.toa;
         tok_d[ST_SEL].prop_freq = t.state.freq;
@@ -495,7 +495,7 @@ module ctr_track_prop
             end
           end
         endcase
-      end else if (t.handoff_due) begin
+      end else if (t.handoff_due && !t.held) begin
         tok_d[ST_SEL].prop_toa = t.state.handoff_toa;
         tok_d[ST_SEL].prop_freq = t.state.handoff_freq;
         tok_d[ST_SEL].prop_rate = t.state.handoff_rate;
@@ -605,6 +605,8 @@ module ctr_track_prop
       if (t.op == OP_HANDOFF) begin
         tok_d[ST_CHECK].recirculate = t.accept && !handoff_done &&
             (t.pass != HANDOFF_PASSES - 8'd1);
+      end else if (t.held) begin
+        tok_d[ST_CHECK].recirculate = !t.held_stop;
       end else if ((t.op == OP_RESULT && t.running) || t.op == OP_START) begin
         tok_d[ST_CHECK].recirculate = !reached && (t.pass != MAX_PASSES);
       end else begin

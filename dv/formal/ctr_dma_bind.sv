@@ -5,6 +5,7 @@ bind ctr_dma ctr_dma_props u_props (
     .rst_ni(rst_ni),
     .ring_cfg_i(ring_cfg_i),
     .ring_status_o(ring_status_o),
+    .record_queue_empty_o(record_queue_empty_o),
     .m_axi_awvalid_o(m_axi_awvalid_o),
     .m_axi_awready_i(m_axi_awready_i),
     .m_axi_awid_o(m_axi_awid_o),
@@ -29,5 +30,11 @@ bind ctr_dma ctr_dma_props u_props (
       g_ring[2].u_ring.outstanding_q,
       g_ring[1].u_ring.outstanding_q,
       g_ring[0].u_ring.outstanding_q
+    }),
+    .ring_queued({
+      g_ring[3].u_ring.queued_q,
+      g_ring[2].u_ring.queued_q,
+      g_ring[1].u_ring.queued_q,
+      g_ring[0].u_ring.queued_q
     })
 );

@@ -17,6 +17,7 @@ module ctr_dma_formal
 );
 
   ring_status_t [NUM_CLIENTS-1:0] ring_status;
+  logic         [NUM_CLIENTS-1:0] record_queue_empty;
   logic                           awvalid;
   logic         [   AXI_ID_W-1:0] awid;
   logic         [ AXI_ADDR_W-1:0] awaddr;
@@ -39,6 +40,7 @@ module ctr_dma_formal
       .record_i       (record_i),
       .ring_cfg_i     (ring_cfg_i),
       .ring_status_o  (ring_status),
+      .record_queue_empty_o(record_queue_empty),
       .m_axi_awvalid_o(awvalid),
       .m_axi_awready_i(m_axi_awready_i),
       .m_axi_awid_o   (awid),

@@ -20,6 +20,7 @@ module ctr_dma_ring_formal
   logic         [       QUEUE_PTR_W-1:0] write_ptr;
   logic         [       QUEUE_PTR_W-1:0] read_ptr;
   logic                                  eligible;
+  logic                                  queue_empty;
   logic         [RING_SIZE_LOG2_MAX-1:0] issue_index;
   ring_status_t                          status;
 
@@ -34,6 +35,7 @@ module ctr_dma_ring_formal
       .write_ptr_o     (write_ptr),
       .read_ptr_o      (read_ptr),
       .eligible_o      (eligible),
+      .queue_empty_o   (queue_empty),
       .issue_i         (issue_i),
       .issue_index_o   (issue_index),
       .response_i      (response_i),

@@ -17,6 +17,7 @@ module ctr_dma_tb;
   record_t record;
   ring_cfg_t [CLIENTS-1:0] ring_cfg;
   ring_status_t [CLIENTS-1:0] ring_status;
+  logic [CLIENTS-1:0] record_queue_empty;
   logic awvalid;
   logic awready;
   logic [AXI_ID_W-1:0] awid;
@@ -44,6 +45,7 @@ module ctr_dma_tb;
       .record_i       (record),
       .ring_cfg_i     (ring_cfg),
       .ring_status_o  (ring_status),
+      .record_queue_empty_o(record_queue_empty),
       .m_axi_awvalid_o(awvalid),
       .m_axi_awready_i(awready),
       .m_axi_awid_o   (awid),
@@ -729,6 +731,33 @@ module ctr_dma_tb;
     end
   endtask
 
+  task automatic test_queue_empty();
+    test_name = "queue_empty";
+    $display("[%0d] test %s: queue flags while the address channel stalls", cycle, test_name);
+    configure(1, 40'h40_0000, 4);
+    configure(3, 40'h50_0000, 4);
+    enable_ring(1);
+    enable_ring(3);
+    expect_equal("flags after enable", record_queue_empty, 4'b1111);
+    aw_stall_max = 0;
+    force awready = 1'b0;
+
+    // Send three records of client 1: the first is chosen, the others wait
+    for (int n = 0; n < 3; n++) begin
+      send_record(1);
+    end
+    send_record(0);
+    idle_cycles(20);
+    expect_equal("flags with two records queued", record_queue_empty, 4'b1101);
+
+    // Drain the queue
+    release awready;
+    wait_drained(3000);
+    expect_equal("flags after the drain", record_queue_empty, 4'b1111);
+    check_counts(1, 0);
+    check_counts(0, 1);
+  endtask
+
   initial begin
     string only;
     failures = 0;
@@ -776,6 +805,10 @@ module ctr_dma_tb;
     end
     if (only == "all" || only == "random") begin
       test_random(600);
+      reset_block();
+    end
+    if (only == "all" || only == "queue_empty") begin
+      test_queue_empty();
       reset_block();
     end
     if (only == "all" || only == "reset_mid_burst") begin

@@ -9,6 +9,8 @@ import track_model as tm
 
 FC = 1_616_000_000
 CN0_GOOD = 45 * 256
+PASS_CYCLES = 73
+RECORD_TO_CHECK = 47
 
 
 class Truth:
@@ -117,6 +119,15 @@ class Scenario:
         self.settle_enable(c)
         if wait:
             self.wait(wait)
+
+    # Record queues that drain one record in the given number of cycles
+    # A catch-up pass is tested 47 cycles after the previous record left the bank
+    # and then every 73 cycles, so the passes held after each record follow.
+    def drain(self, cycles):
+        checks = [RECORD_TO_CHECK + PASS_CYCLES * k for k in range(1000)]
+        assert all(abs(check - cycles) > 8 for check in checks), cycles
+        self.bank.hold = sum(1 for check in checks if check <= cycles)
+        self.stim.append("drain {:x}".format(cycles))
 
     def wait(self, cycles):
         self.stim.append("wait {:x}".format(cycles))
@@ -1023,6 +1034,55 @@ def test_catch_up(seed, carrier_phase):
     return sc
 
 
+def test_queue_hold(seed, carrier_phase):
+    """Catch-up records of a start and of a result meet record queues that drain
+    one record in 150 cycles, slower than the bank tests windows. Each further
+    window waits until its client's queue is empty, so no queue holds more than
+    one record of the channel, and every held pass moves the epoch."""
+    sc = start_scenario("queue_hold", seed, carrier_phase)
+    sc.drain(150)
+    period = 32_768
+    now = 40_000_000
+    sc.set_now(now)
+    sc.stim.append("epochs 1")
+
+    # Start 300 periods back, so the window opened after MAX_PASSES lies 45 back
+    cases = [(0, 1), (1, 0)]
+    first = tm.mask(now - 300 * period, 48)
+    for c, warm in cases:
+        sc.truth[c] = Truth(first, period, 0.0, 0.0)
+        sc.write_cfg(c, tracking_cfg(period, first, 0.0, 0.0, warm=warm, owner=c), wait=0)
+    sc.wait(70_000)
+    held = sc.bank.hold * (tm.MAX_PASSES - 1)
+    for c, _ in cases:
+        assert sc.window[c]["seq"] == tm.MAX_PASSES and sc.bank.ch[c].win_unsettled
+        assert sc.update[c]["epoch"] == tm.mask(
+            now + tm.LEAD + tm.LEAD_STEP * (tm.MAX_PASSES + held), 48)
+
+    # The result of that window tests the rest of its grid
+    close = tm.mask(now + 2_000, 48)
+    sc.set_now(close)
+    for c, warm in cases:
+        sc.result(c, status=tm.CORR_OK if warm else tm.CORR_EMPTY, close_time=close, wait=0)
+    sc.wait(15_000)
+    for c, warm in cases:
+        assert not sc.bank.ch[c].win_unsettled
+        mine = channel_records(sc, c)
+        assert [r["seq"] for r in mine] == list(range(sc.window[c]["seq"])), c
+        tested = sc.window[c]["seq"] - tm.MAX_PASSES - 1
+        assert tested > 40, tested
+        assert sc.update[c]["epoch"] == tm.mask(
+            close + tm.EPOCH + tm.LEAD_STEP * (1 + sc.bank.hold) * tested, 48)
+    print("tracking model: queue_hold with {} held passes after each record".format(
+        sc.bank.hold))
+
+    # The channels go on from the window that settled
+    for c, warm in cases:
+        sc.result(c, status=tm.CORR_OK if warm else tm.CORR_EMPTY, wait=0)
+    sc.wait(300)
+    return sc
+
+
 def test_warm_write(seed, carrier_phase):
     """A start takes warm from the cycle in which it takes the enable, not from a
     CTRL write that follows at once."""
@@ -1113,6 +1173,7 @@ TESTS = {
     "handoff_long": test_handoff_long,
     "catch_up": test_catch_up,
     "offer_margin": test_offer_margin,
+    "queue_hold": test_queue_hold,
     "warm_write": test_warm_write,
 }
 

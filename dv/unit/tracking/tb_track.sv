@@ -47,6 +47,7 @@ module tb_track;
   record_t                         record;
   logic                            lock_lost_valid;
   channel_t                        lock_lost_channel;
+  logic         [ NUM_CLIENTS-1:0] record_queue_empty;
 
   ctr_track #(
       .CARRIER_PHASE_EN(CARRIER_PHASE_EN)
@@ -84,7 +85,8 @@ module tb_track;
       .record_client_o    (record_client),
       .record_o           (record),
       .lock_lost_valid_o  (lock_lost_valid),
-      .lock_lost_channel_o(lock_lost_channel)
+      .lock_lost_channel_o(lock_lost_channel),
+      .record_queue_empty_i(record_queue_empty)
   );
 
   // Clock
@@ -196,6 +198,65 @@ module tb_track;
       end
       if (abort_valid) begin
         check("abort", int'(abort_slot), $sformatf("%h", 8'(abort_slot)));
+      end
+    end
+  end
+
+  // Record queues of the DMA, each draining one record in drain_cycles
+  // With drain_cycles 0 the queues are always empty. A record that meets a full
+  // queue would be dropped, and a channel never has two records in its queue.
+  int     drain_cycles;
+  longint queue_cycle;
+  longint queue_leave[NUM_CLIENTS][$];
+  int     queue_channel[NUM_CLIENTS][$];
+  int     queue_longest;
+  int     queue_drops;
+
+  always @(posedge clk_i) begin
+    queue_cycle <= queue_cycle + 1;
+    if (!rst_ni || drain_cycles == 0) begin
+      for (int k = 0; k < NUM_CLIENTS; k++) begin
+        queue_leave[k].delete();
+        queue_channel[k].delete();
+      end
+      record_queue_empty <= '1;
+    end else begin
+      for (int k = 0; k < NUM_CLIENTS; k++) begin
+        while (queue_leave[k].size() > 0 && queue_leave[k][0] <= queue_cycle) begin
+          void'(queue_leave[k].pop_front());
+          void'(queue_channel[k].pop_front());
+        end
+      end
+      if (record_valid) begin
+        int     k;
+        longint leave;
+        k = int'(record_client);
+        if (queue_leave[k].size() >= RECORD_QUEUE_DEPTH) begin
+          queue_drops++;
+          errors++;
+          $error("record of channel %0d meets the full queue of client %0d", record.channel, k);
+        end else begin
+          foreach (queue_channel[k][i]) begin
+            if (queue_channel[k][i] == int'(record.channel)) begin
+              errors++;
+              $error("channel %0d has a second record in the queue of client %0d",
+                     record.channel, k);
+              break;
+            end
+          end
+          leave = queue_cycle + longint'(drain_cycles);
+          if (queue_leave[k].size() > 0 && queue_leave[k][$] + longint'(drain_cycles) > leave) begin
+            leave = queue_leave[k][$] + longint'(drain_cycles);
+          end
+          queue_leave[k].push_back(leave);
+          queue_channel[k].push_back(int'(record.channel));
+          if (queue_leave[k].size() > queue_longest) begin
+            queue_longest = queue_leave[k].size();
+          end
+        end
+      end
+      for (int k = 0; k < NUM_CLIENTS; k++) begin
+        record_queue_empty[k] <= (queue_leave[k].size() == 0);
       end
     end
   end
@@ -498,6 +559,10 @@ module tb_track;
     longest_run = 0;
     longest_wait = 0;
     late_updates = 0;
+    drain_cycles = 0;
+    queue_cycle = 0;
+    queue_longest = 0;
+    queue_drops = 0;
     check_epochs = 1'b0;
     cycle = 0;
     now_cycle = 0;
@@ -566,6 +631,12 @@ module tb_track;
           chan_cfg[channel].enable = value[0];
           chan_cfg[channel].warm = warm[0];
         end
+        "drain": begin
+          void'($sscanf(line, "drain %h", value));
+          drain_cycles = int'(value);
+          $display("tracking %s: record queues drain one record in %0d cycles", test_name,
+                   drain_cycles);
+        end
         "wait": begin
           void'($sscanf(line, "wait %h", value));
           repeat (value) @(posedge clk_i);
@@ -596,6 +667,10 @@ module tb_track;
              longest_run);
     $display("tracking %s: longest wait of a result %0d cycles, %0d late updates", test_name,
              longest_wait, late_updates);
+    if (drain_cycles != 0) begin
+      $display("tracking %s: longest record queue %0d, %0d records met a full queue", test_name,
+               queue_longest, queue_drops);
+    end
     if (errors != 0) begin
       $error("tracking %s: outputs differ from the model", test_name);
     end

@@ -170,6 +170,7 @@ class Bank:
 
     def __init__(self, carrier_phase=True):
         self.carrier_phase = carrier_phase
+        self.hold = 0
         self.reset()
 
     def reset(self):
@@ -180,10 +181,13 @@ class Bank:
         self.k = carrier_const(fc)
 
     # Next window of a running channel, from a propagation input
+    # hold is the number of passes held after each pass that emits a record, as the
+    # testbench's record queue gives it for one channel of the client in catch-up
     def _next_window(self, c, cfg, toa, freq, rate, jerk, step, first_epoch, lock_final,
-                     generation, seq, pending_after, misses):
+                     generation, seq, pending_after, misses, from_result=False):
         out = []
         passes = 0
+        held = 0
         took = False
         ch = self.ch[c]
         while True:
@@ -191,7 +195,7 @@ class Bank:
             if passes > 0 and pending_after and ch.h_seq == seq:
                 toa, freq, rate, jerk, step = ch.h_toa, ch.h_freq, ch.h_rate, 0, 0
                 lock_final, pending_after, took = PULL_IN, False, True
-            epoch = mask(first_epoch + LEAD_STEP * passes, 48)
+            epoch = mask(first_epoch + LEAD_STEP * (passes + held), 48)
             t2, f2, w2, j2 = propagate(toa, freq, rate, jerk, step, cfg.period, self.k)
             if lock_final == ACQUIRING:
                 f2 = min(max(f2, -CENTRE_LIMIT), CENTRE_LIMIT)
@@ -207,6 +211,8 @@ class Bank:
             seq = mask(seq + 1, 32)
             toa, freq, rate, jerk = t2, f2, w2, j2
             step = cfg.period
+            if passes > 0 or from_result:
+                held += self.hold
             passes += 1
         epoch_dt = sat32(wrap(tn - epoch, 48))
         start_dt = sat32(wrap(tn - start, 48))
@@ -363,7 +369,8 @@ class Bank:
         misses_after = 0 if lost else misses_new
         more, window = self._next_window(c, cfg, toa, freq, rate, jerk, step,
                                          mask(res["close_time"] + EPOCH, 48), lock_final,
-                                         generation_new, seq_next, pending_after, misses_after)
+                                         generation_new, seq_next, pending_after, misses_after,
+                                         from_result=True)
         out += more
         if self.late_handoff:
             take_handoff, lock_final, pending_after = True, PULL_IN, False
