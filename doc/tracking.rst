@@ -712,8 +712,10 @@ of these records in its client's record queue at a time, so the queue of 24
 records cannot overflow from them, and the pace of a channel depends only on
 its own client's ring. When a stop of the channel is pending in the cycle in
 which a held pass is decided, that pass ends the catch-up. It tests and opens
-no window and writes no record, the channel is left with no window
-outstanding, and the stop is then taken without an abort.
+no window and writes no record, so the window that the last tested pass
+found unsettled yields no record and its sequence number is not used. The
+channel is left with no window outstanding, and the stop is then taken
+without an abort.
 
 The NCO latch of a window refers to input sample ``nco.sample_time``, the
 sample that completed the window's first decimated output, and not to the

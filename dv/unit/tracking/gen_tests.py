@@ -1083,6 +1083,38 @@ def test_queue_hold(seed, carrier_phase):
     return sc
 
 
+def test_queue_hold_stop(seed, carrier_phase):
+    """A disable while a start's catch-up is held ends the catch-up at the held
+    pass: no window is opened, no abort is sent, and a new enable starts over."""
+    sc = start_scenario("queue_hold_stop", seed, carrier_phase)
+    sc.drain(150)
+    period = 32_768
+    now = 40_000_000
+    sc.set_now(now)
+    first = tm.mask(now - 40 * period, 48)
+    sc.truth[5] = Truth(first, period, 0.0, 0.0)
+    cfg = tracking_cfg(period, first, 0.0, 0.0, warm=1, owner=2)
+
+    # Passes 0, 1 and 4 test windows 0 to 2 and write records 0 and 1. The disable
+    # is pending from about cycle 402, so held pass 6 at cycle 438 ends the start.
+    sc.bank.stop_records = 2
+    sc.write_cfg(5, cfg, wait=400)
+    assert sc.window[5] is None and not sc.bank.ch[5].outstanding
+    sc.ctrl(5, 0, wait=3_000)
+    assert [r["seq"] for r in channel_records(sc, 5)] == [0, 1]
+    assert not any(stream == "abort" for stream in (e.split()[0] for e in sc.exp))
+
+    # Enable again from a START that settles at once
+    sc.stim.append("drain 0")
+    sc.bank.hold = 0
+    start = tm.mask(now + 100_000, 48)
+    sc.truth[5] = Truth(start, period, 0.0, 0.0)
+    sc.write_cfg(5, cfg.copy(start=start, enable=1), wait=400)
+    assert sc.window[5]["seq"] == 0
+    sc.result(5)
+    return sc
+
+
 def test_warm_write(seed, carrier_phase):
     """A start takes warm from the cycle in which it takes the enable, not from a
     CTRL write that follows at once."""
@@ -1174,6 +1206,7 @@ TESTS = {
     "catch_up": test_catch_up,
     "offer_margin": test_offer_margin,
     "queue_hold": test_queue_hold,
+    "queue_hold_stop": test_queue_hold_stop,
     "warm_write": test_warm_write,
 }
 

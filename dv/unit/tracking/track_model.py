@@ -171,6 +171,7 @@ class Bank:
     def __init__(self, carrier_phase=True):
         self.carrier_phase = carrier_phase
         self.hold = 0
+        self.stop_records = None
         self.reset()
 
     def reset(self):
@@ -208,6 +209,14 @@ class Bank:
             if reached or passes == MAX_PASSES:
                 break
             out.append(("rec", 0, unsettled_record(c, cfg, t2, f2, w2, seq, lock_final, misses)))
+
+            # A stop seen by a held pass ends the catch-up with no window outstanding
+            records = sum(1 for item in out if item[0] == "rec")
+            if self.hold and self.stop_records is not None and records == self.stop_records:
+                self.stop_records = None
+                ch.outstanding = False
+                self.late_handoff = False
+                return out, None
             seq = mask(seq + 1, 32)
             toa, freq, rate, jerk = t2, f2, w2, j2
             step = cfg.period
