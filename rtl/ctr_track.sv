@@ -236,27 +236,28 @@ module ctr_track
   end
 
   // Hold a further window while the owner's record queue is not empty
-  // Each channel then has at most one catch-up record in its client's queue. The
-  // queue flag is read only into the token, never into the input choice.
-  logic hold_pass;
+  // At most HOLD_MAX passes are held for one window, and a pending stop turns a
+  // hold into a last pass that writes the record of the window found unsettled.
+  // The queue flag is read only into the token, never into the input choice.
+  logic              hold_wait;
+  logic              hold_pass;
+  logic [HOLD_W-1:0] hold_count;
 
-  assign hold_pass = out_token.op != OP_HANDOFF &&
+  assign hold_count = out_token.held ? out_token.holds : '0;
+  assign hold_wait = out_token.op != OP_HANDOFF && hold_count != HOLD_W'(HOLD_MAX) &&
       !record_queue_empty_i[owner_pad[out_token.channel]];
+  assign hold_pass = hold_wait && !stop_pending_pad[out_token.channel];
 
   // Load the token only when an input is taken, so that the wide input
   // multiplexer is not evaluated while the bank is idle
-  // A held pass leaves the propagation state and the pass count alone, and moves
-  // the epoch base by LEAD_STEP so that the lead keeps its width.
   always_ff @(posedge clk_i) begin
     if (recirculate) begin
       skid_q <= out_token;
       skid_q.first <= 1'b0;
-      skid_q.held <= hold_pass;
-      skid_q.held_stop <= hold_pass && stop_pending_pad[out_token.channel];
-      if (out_token.held) begin
-        skid_q.now <= out_token.now + TIME_W'(LEAD_STEP);
-        skid_q.close_time <= out_token.close_time + TIME_W'(LEAD_STEP);
-      end else begin
+      skid_q.held <= hold_wait;
+      skid_q.closing <= hold_wait && !hold_pass;
+      skid_q.holds <= hold_count + HOLD_W'(hold_pass);
+      if (!out_token.held) begin
         skid_q.pass <= out_token.pass + 8'd1;
         skid_q.epoch_lead <= out_token.epoch_lead + EPOCH_LEAD_W'(LEAD_STEP);
         skid_q.prop_toa <= out_token.toa_next;
@@ -388,7 +389,8 @@ module ctr_track
   logic record_skip;
 
   assign record_first = update_valid && record_token.first && record_token.op == OP_RESULT;
-  assign record_skip = update_valid && !record_token.first && !record_token.held &&
+  assign record_skip = update_valid && !record_token.first &&
+      (!record_token.held || record_token.closing) &&
       (record_token.op == OP_RESULT || record_token.op == OP_START);
   assign record_valid = record_first || record_skip;
 
@@ -562,7 +564,7 @@ module ctr_track
       if (finish) begin
         inflight_q[exit_channel] <= 1'b0;
 
-        // A held pass ends only for a pending stop, and opens no window
+        // A held pass ends only as the last pass before a stop, and opens no window
         if (out_token.held) begin
           outstanding_q[exit_channel] <= 1'b0;
         end
@@ -670,7 +672,9 @@ module ctr_track
   // Bound the wait of a disable
   // A pending stop waits for the channel's own token, then for at most one result
   // and two hand-offs of the channel already at the head of their streams, and
-  // every pass of these can be held by one input of each other channel.
+  // every pass of these can wait for one input of each other channel. No pass is
+  // held once the stop is pending, and a held pass in flight then stands in for a
+  // tested one, so holds add no pass.
   localparam int unsigned STOP_HOLD_MAX = (PASS_CYCLES + NUM_CHANNELS) *
       (int'(MAX_PASSES) + 2 * int'(HANDOFF_PASSES) + 2);
 
@@ -727,7 +731,8 @@ module ctr_track
   `CTR_ASSERT(stop_flags_a, (stop_pending_q & ~(running_q | starting_q)) == '0)
   `CTR_ASSERT(held_later_a,
               skid_valid_q && skid_q.held |-> !skid_q.first && skid_q.op != OP_HANDOFF)
-  `CTR_ASSERT(held_end_a, finish && out_token.held |-> out_token.held_stop)
+  `CTR_ASSERT(held_end_a, finish && out_token.held |-> out_token.closing)
+  `CTR_ASSERT(held_count_a, skid_valid_q && skid_q.held |-> 32'(skid_q.holds) <= HOLD_MAX)
   `CTR_ASSERT_KNOWN(record_valid_known_a, record_valid_o)
   `CTR_ASSERT_KNOWN(open_valid_known_a, open_valid_o)
   // verilator lint_on SYNCASYNCNET

@@ -9,16 +9,22 @@ package ctr_track_pkg;
   localparam int unsigned LEAD = 64;
   localparam logic [7:0] MAX_PASSES = 8'd255;
   localparam logic [7:0] HANDOFF_PASSES = 8'd64;
-  localparam int unsigned LEAD_STEP = 5;
+  localparam int unsigned LEAD_STEP = 516;
   localparam int unsigned OFFER_MARGIN = 32;
   localparam int unsigned THIRD = 21_845;
   localparam int unsigned C_DOPPLER = 109_863_281;
   localparam int unsigned C_RATE = 184_172_677;
   localparam int unsigned K_NUM_W = 57;
 
+  // Held passes before a further window is tested anyway
+  // Under the bus bound a record alone in its queue leaves it within 8,217 cycles,
+  // and a held channel looks at the queue every 73 cycles from 47 cycles after its
+  // record. LEAD_STEP covers the held passes and the test, 516 x 16 >= 113 x 73.
+  localparam int unsigned HOLD_MAX = 112;
+  localparam int unsigned HOLD_W = $clog2(HOLD_MAX + 1);
+
   // Epoch lead of a token, up to UPDATE_EPOCH plus LEAD_STEP for each tested pass
-  // A held pass moves the epoch base instead, so the lead stays within its width.
-  localparam int unsigned EPOCH_LEAD_W = 13;
+  localparam int unsigned EPOCH_LEAD_W = 18;
 
   // Widths of the state
   localparam int unsigned FREQ_W = 48;
@@ -91,7 +97,8 @@ package ctr_track_pkg;
     channel_t                channel;
     logic [EPOCH_LEAD_W-1:0] epoch_lead;
     logic                    held;
-    logic                    held_stop;
+    logic                    closing;
+    logic [HOLD_W-1:0]       holds;
     logic                    warm;
 
     // Channel flags when taken

@@ -606,7 +606,7 @@ module ctr_track_prop
         tok_d[ST_CHECK].recirculate = t.accept && !handoff_done &&
             (t.pass != HANDOFF_PASSES - 8'd1);
       end else if (t.held) begin
-        tok_d[ST_CHECK].recirculate = !t.held_stop;
+        tok_d[ST_CHECK].recirculate = !t.closing;
       end else if ((t.op == OP_RESULT && t.running) || t.op == OP_START) begin
         tok_d[ST_CHECK].recirculate = !reached && (t.pass != MAX_PASSES);
       end else begin

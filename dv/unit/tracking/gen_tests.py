@@ -122,12 +122,13 @@ class Scenario:
 
     # Record queues that drain one record in the given number of cycles
     # A catch-up pass is tested 47 cycles after the previous record left the bank
-    # and then every 73 cycles, so the passes held after each record follow.
-    def drain(self, cycles):
+    # and then every 73 cycles, so the passes held after each record follow, up to
+    # HOLD_MAX. limit is the most records of one channel that a queue may hold.
+    def drain(self, cycles, limit=1):
         checks = [RECORD_TO_CHECK + PASS_CYCLES * k for k in range(1000)]
         assert all(abs(check - cycles) > 8 for check in checks), cycles
-        self.bank.hold = sum(1 for check in checks if check <= cycles)
-        self.stim.append("drain {:x}".format(cycles))
+        self.bank.hold = min(sum(1 for check in checks if check <= cycles), tm.HOLD_MAX)
+        self.stim.append("drain {:x} {:x}".format(cycles, limit))
 
     def wait(self, cycles):
         self.stim.append("wait {:x}".format(cycles))
@@ -994,9 +995,11 @@ def test_catch_up(seed, carrier_phase):
     now = 40_000_000
     sc.set_now(now)
 
-    # Start 510 periods back, so the window opened unsettled lies 255 periods back
+    # Start 506 periods back, so the window opened unsettled lies 251 periods back
+    # and the MAX_PASSES windows after its result end 4 periods ahead, just short
+    # of the epoch that moved by LEAD_STEP for each of them
     cases = [(0, 1), (1, 0)]
-    first = tm.mask(now - 510 * period, 48)
+    first = tm.mask(now - 506 * period, 48)
     for c, warm in cases:
         sc.truth[c] = Truth(first, period, 0.0, 0.0)
         sc.write_cfg(c, tracking_cfg(period, first, 0.0, 0.0, warm=warm, owner=c), wait=0)
@@ -1038,7 +1041,9 @@ def test_queue_hold(seed, carrier_phase):
     """Catch-up records of a start and of a result meet record queues that drain
     one record in 150 cycles, slower than the bank tests windows. Each further
     window waits until its client's queue is empty, so no queue holds more than
-    one record of the channel, and every held pass moves the epoch."""
+    one record of the channel, and the epoch moves only for tested windows. A
+    queue slower than HOLD_MAX held passes then lets each window be tested after
+    HOLD_MAX holds, with its update still in time."""
     sc = start_scenario("queue_hold", seed, carrier_phase)
     sc.drain(150)
     period = 32_768
@@ -1053,11 +1058,9 @@ def test_queue_hold(seed, carrier_phase):
         sc.truth[c] = Truth(first, period, 0.0, 0.0)
         sc.write_cfg(c, tracking_cfg(period, first, 0.0, 0.0, warm=warm, owner=c), wait=0)
     sc.wait(70_000)
-    held = sc.bank.hold * (tm.MAX_PASSES - 1)
     for c, _ in cases:
         assert sc.window[c]["seq"] == tm.MAX_PASSES and sc.bank.ch[c].win_unsettled
-        assert sc.update[c]["epoch"] == tm.mask(
-            now + tm.LEAD + tm.LEAD_STEP * (tm.MAX_PASSES + held), 48)
+        assert sc.update[c]["epoch"] == tm.mask(now + tm.LEAD + tm.LEAD_STEP * tm.MAX_PASSES, 48)
 
     # The result of that window tests the rest of its grid
     close = tm.mask(now + 2_000, 48)
@@ -1071,8 +1074,7 @@ def test_queue_hold(seed, carrier_phase):
         assert [r["seq"] for r in mine] == list(range(sc.window[c]["seq"])), c
         tested = sc.window[c]["seq"] - tm.MAX_PASSES - 1
         assert tested > 40, tested
-        assert sc.update[c]["epoch"] == tm.mask(
-            close + tm.EPOCH + tm.LEAD_STEP * (1 + sc.bank.hold) * tested, 48)
+        assert sc.update[c]["epoch"] == tm.mask(close + tm.EPOCH + tm.LEAD_STEP * tested, 48)
     print("tracking model: queue_hold with {} held passes after each record".format(
         sc.bank.hold))
 
@@ -1080,14 +1082,34 @@ def test_queue_hold(seed, carrier_phase):
     for c, warm in cases:
         sc.result(c, status=tm.CORR_OK if warm else tm.CORR_EMPTY, wait=0)
     sc.wait(300)
+    sc.stim.append("longest 1")
+
+    # A queue that drains one record in 8,600 cycles outlasts HOLD_MAX holds, so a
+    # channel started 6 periods back has up to two records queued at a time
+    sc.drain(8_600, limit=2)
+    assert sc.bank.hold == tm.HOLD_MAX
+    now = tm.mask(now + 3 * period, 48)
+    sc.set_now(now)
+    behind = tm.mask(now - 6 * period, 48)
+    sc.truth[2] = Truth(behind, period, 0.0, 0.0)
+    sc.write_cfg(2, tracking_cfg(period, behind, 0.0, 0.0, warm=1, owner=2), wait=0)
+    sc.wait(7 * (tm.HOLD_MAX + 1) * PASS_CYCLES)
+    sc.stim.append("longest 2")
+    assert [r["seq"] for r in channel_records(sc, 2)] == list(range(7))
+    assert sc.window[2]["seq"] == 7
+    assert sc.update[2]["epoch"] == tm.mask(now + tm.LEAD + tm.LEAD_STEP * 7, 48)
+    print("tracking model: queue_hold tests each window after {} held passes".format(
+        sc.bank.hold))
+    sc.result(2, wait=300)
     return sc
 
 
 def test_queue_hold_stop(seed, carrier_phase):
-    """A disable while a start's catch-up is held ends the catch-up at the held
-    pass: no window is opened, no abort is sent, and a new enable starts over."""
+    """A disable that meets a held pass of a start's catch-up lets that pass write
+    the record of the window found unsettled, then ends the start with no window
+    opened and no abort, and a new enable starts over."""
     sc = start_scenario("queue_hold_stop", seed, carrier_phase)
-    sc.drain(150)
+    sc.drain(150, limit=2)
     period = 32_768
     now = 40_000_000
     sc.set_now(now)
@@ -1096,16 +1118,18 @@ def test_queue_hold_stop(seed, carrier_phase):
     cfg = tracking_cfg(period, first, 0.0, 0.0, warm=1, owner=2)
 
     # Passes 0, 1 and 4 test windows 0 to 2 and write records 0 and 1. The disable
-    # is pending from about cycle 402, so held pass 6 at cycle 438 ends the start.
-    sc.bank.stop_records = 2
+    # is pending from about cycle 402, so held pass 6 at cycle 438 writes record 2
+    # and ends the start.
+    sc.bank.stop_records = 3
     sc.write_cfg(5, cfg, wait=400)
     assert sc.window[5] is None and not sc.bank.ch[5].outstanding
     sc.ctrl(5, 0, wait=3_000)
-    assert [r["seq"] for r in channel_records(sc, 5)] == [0, 1]
+    sc.stim.append("longest 2")
+    assert [r["seq"] for r in channel_records(sc, 5)] == [0, 1, 2]
     assert not any(stream == "abort" for stream in (e.split()[0] for e in sc.exp))
 
     # Enable again from a START that settles at once
-    sc.stim.append("drain 0")
+    sc.stim.append("drain 0 1")
     sc.bank.hold = 0
     start = tm.mask(now + 100_000, 48)
     sc.truth[5] = Truth(start, period, 0.0, 0.0)

@@ -204,8 +204,10 @@ module tb_track;
 
   // Record queues of the DMA, each draining one record in drain_cycles
   // With drain_cycles 0 the queues are always empty. A record that meets a full
-  // queue would be dropped, and a channel never has two records in its queue.
+  // queue would be dropped, and a channel never has more than drain_limit records
+  // in its queue.
   int     drain_cycles;
+  int     drain_limit;
   longint queue_cycle;
   longint queue_leave[NUM_CLIENTS][$];
   int     queue_channel[NUM_CLIENTS][$];
@@ -236,13 +238,17 @@ module tb_track;
           errors++;
           $error("record of channel %0d meets the full queue of client %0d", record.channel, k);
         end else begin
+          int queued;
+          queued = 0;
           foreach (queue_channel[k][i]) begin
             if (queue_channel[k][i] == int'(record.channel)) begin
-              errors++;
-              $error("channel %0d has a second record in the queue of client %0d",
-                     record.channel, k);
-              break;
+              queued++;
             end
+          end
+          if (queued >= drain_limit) begin
+            errors++;
+            $error("channel %0d already has %0d records in the queue of client %0d",
+                   record.channel, queued, k);
           end
           leave = queue_cycle + longint'(drain_cycles);
           if (queue_leave[k].size() > 0 && queue_leave[k][$] + longint'(drain_cycles) > leave) begin
@@ -560,6 +566,7 @@ module tb_track;
     longest_wait = 0;
     late_updates = 0;
     drain_cycles = 0;
+    drain_limit = 1;
     queue_cycle = 0;
     queue_longest = 0;
     queue_drops = 0;
@@ -632,10 +639,20 @@ module tb_track;
           chan_cfg[channel].warm = warm[0];
         end
         "drain": begin
-          void'($sscanf(line, "drain %h", value));
+          int unsigned limit;
+          void'($sscanf(line, "drain %h %h", value, limit));
           drain_cycles = int'(value);
-          $display("tracking %s: record queues drain one record in %0d cycles", test_name,
-                   drain_cycles);
+          drain_limit = int'(limit);
+          $display("tracking %s: record queues drain one record in %0d cycles, %0d per channel",
+                   test_name, drain_cycles, drain_limit);
+        end
+        "longest": begin
+          void'($sscanf(line, "longest %h", value));
+          if (queue_longest != int'(value)) begin
+            errors++;
+            $error("tracking %s: longest record queue %0d, expected %0d", test_name,
+                   queue_longest, value);
+          end
         end
         "wait": begin
           void'($sscanf(line, "wait %h", value));

@@ -5,7 +5,8 @@ EPOCH = 4096
 LEAD = 64
 MAX_PASSES = 255
 HANDOFF_PASSES = 64
-LEAD_STEP = 5
+LEAD_STEP = 516
+HOLD_MAX = 112
 OFFER_MARGIN = 32
 C_DOPPLER = 109_863_281
 C_RATE = 184_172_677
@@ -185,10 +186,9 @@ class Bank:
     # hold is the number of passes held after each pass that emits a record, as the
     # testbench's record queue gives it for one channel of the client in catch-up
     def _next_window(self, c, cfg, toa, freq, rate, jerk, step, first_epoch, lock_final,
-                     generation, seq, pending_after, misses, from_result=False):
+                     generation, seq, pending_after, misses):
         out = []
         passes = 0
-        held = 0
         took = False
         ch = self.ch[c]
         while True:
@@ -196,7 +196,7 @@ class Bank:
             if passes > 0 and pending_after and ch.h_seq == seq:
                 toa, freq, rate, jerk, step = ch.h_toa, ch.h_freq, ch.h_rate, 0, 0
                 lock_final, pending_after, took = PULL_IN, False, True
-            epoch = mask(first_epoch + LEAD_STEP * (passes + held), 48)
+            epoch = mask(first_epoch + LEAD_STEP * passes, 48)
             t2, f2, w2, j2 = propagate(toa, freq, rate, jerk, step, cfg.period, self.k)
             if lock_final == ACQUIRING:
                 f2 = min(max(f2, -CENTRE_LIMIT), CENTRE_LIMIT)
@@ -210,7 +210,8 @@ class Bank:
                 break
             out.append(("rec", 0, unsettled_record(c, cfg, t2, f2, w2, seq, lock_final, misses)))
 
-            # A stop seen by a held pass ends the catch-up with no window outstanding
+            # A stop that meets a held pass lets it write this record, then ends the
+            # catch-up with no window outstanding
             records = sum(1 for item in out if item[0] == "rec")
             if self.hold and self.stop_records is not None and records == self.stop_records:
                 self.stop_records = None
@@ -220,8 +221,6 @@ class Bank:
             seq = mask(seq + 1, 32)
             toa, freq, rate, jerk = t2, f2, w2, j2
             step = cfg.period
-            if passes > 0 or from_result:
-                held += self.hold
             passes += 1
         epoch_dt = sat32(wrap(tn - epoch, 48))
         start_dt = sat32(wrap(tn - start, 48))
@@ -378,8 +377,7 @@ class Bank:
         misses_after = 0 if lost else misses_new
         more, window = self._next_window(c, cfg, toa, freq, rate, jerk, step,
                                          mask(res["close_time"] + EPOCH, 48), lock_final,
-                                         generation_new, seq_next, pending_after, misses_after,
-                                         from_result=True)
+                                         generation_new, seq_next, pending_after, misses_after)
         out += more
         if self.late_handoff:
             take_handoff, lock_final, pending_after = True, PULL_IN, False
