@@ -177,5 +177,6 @@ Records
 client, or dropped and counted when the client's queue is full, its ring is
 full, disabled, or stopped by a bus error. The DMA shows on
 ``record_queue_empty_o`` which client queues are empty, and the tracking bank
-tests a channel's next window that cannot settle only while the owner's queue
-is empty (see "Windows that cannot settle" in the tracking chapter).
+holds a channel's next window that cannot settle while the owner's queue is
+not empty, for at most ``HOLD_MAX`` passes (see "Windows that cannot settle"
+in the tracking chapter).

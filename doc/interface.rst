@@ -490,7 +490,13 @@ Offsets are from the channel window ``0x400 + 64 * n`` of the owner's page.
      - ``CTRL``
      - RW
      - [0] enable, [1] warm start. Writing enable from 0 to 1 starts the
-       channel, from 1 to 0 stops it and aborts its armed window. Reset 0.
+       channel, from 1 to 0 stops it and aborts its armed window. The
+       tracking bank samples enable and warm in the cycle in which it takes
+       the start. That is the cycle after the write, or later while an
+       earlier stop of the channel is pending, by up to the stop bound of
+       the tracking bank chapter (37,345 cycles) plus the time until the
+       aborted window's record. A later write applies to the next start.
+       Reset 0.
    * - ``0x04``
      - ``STATUS``
      - RO
@@ -720,10 +726,11 @@ accepted since the ring was enabled, less ``TAIL``) equals the ring size, or
 the client's queue is full. The DMA never stalls the record port of the
 tracking bank. The bank tests a channel's next window that cannot settle only
 while the owner's queue is empty (``record_queue_empty_o`` of the DMA, one bit
-per client, registered from the queue's count), so
-a queue holds at most one such record of each channel. The pacing reads only
-the channel's own client's queue, so one client's ring can never delay
-another client's records.
+per client, registered from the queue's count), or after ``HOLD_MAX`` held
+passes (see "Windows that cannot settle" in the tracking bank chapter). The
+pacing reads only the channel's own client's queue, so one client's ring can
+never delay another client's records, and the records themselves do not
+depend on the bus.
 A SLVERR or DECERR response stops the client's ring and sets
 ``RING_STATUS[2]`` and the bus-error interrupt. In that cycle the record of
 the failed burst, the records still outstanding behind it, the queued records
@@ -733,11 +740,36 @@ stopped ring, whatever its code. ``ERROR_COUNT`` counts every SLVERR and
 DECERR response. To restart the ring, you disable it, wait until it reports
 idle and enable it again. The other rings carry on.
 
-No record of a ring whose occupancy stays below its size is lost, the records
-of windows that cannot settle included, while every
-B response of that client returns within 24 burst periods, that is within
-the time in which the tracking bank can emit 24 records, and ``awready`` and
-``wready`` are each never low for more than 512 consecutive cycles. Records
+The bus bound used below is stated in cycles. ``awready`` and ``wready`` are
+each never low for more than 512 consecutive cycles, and every B response of
+a client returns within 2,048 cycles of the last data beat of its burst. The DMA
+offers a burst's address and first beat together, two cycles after it
+chooses the burst, so the last beat is accepted within 2 + 4 × 513 - 1 =
+2,053 cycles and the next burst is chosen at most 2,054 cycles after the
+previous one. A record that enters a queue holding no other record waits at
+most for the burst in progress and one burst of each other client, so its
+own burst is chosen within 4 × 2,054 - 1 = 8,215 cycles of the record, and
+``record_queue_empty_o`` is high again 2 cycles later, within 8,217 cycles.
+The limit of 4 outstanding bursts does not lengthen this wait. A client with
+4 outstanding bursts chose the oldest of them before at least three others,
+so its last beat came at least 13 cycles before the record, its response
+comes within 2,035 cycles of the record, and the client is then chosen within
+three more bursts, within 8,197 cycles of the record. Each further record in
+the queue adds up to 4 × 2,054 = 8,216 cycles.
+
+No record of a ring whose occupancy stays below its size is lost while the
+bus keeps this bound and no hold of the tracking bank runs out. Every
+channel then has at most one record in its client's queue, apart from the
+record that a pending stop lets a held pass write, because the records of
+windows that cannot settle after the first pass of a result or a start wait
+for the queue to empty, and a channel's other records are a window spacing
+apart. The tracking bank does not pace starts, so this holds
+only while each channel is started at most once per window spacing of the
+client's channels. The holds cover a record of a window that cannot settle
+that is alone in its queue. When records of other channels of the client are
+queued with it, for example when two channels of one client catch up at the
+same time, the queue can take longer to empty, the holds of the waiting
+channels can run out, and a queue can then fill and drop records. Records
 reach the bus in the order the tracking bank emits them, per client.
 
 When a ring is disabled, the DMA issues no new bursts for it, drops and
@@ -823,3 +855,8 @@ Conflicts on one resource
      - The read returns the old latch and holds its high word
    * - A bus error response and a record of the same client in one cycle
      - The record is dropped and counted
+   * - A ``CTRL`` write that enables a channel while its earlier stop is
+       pending, and further ``CTRL`` writes before the start is taken
+     - The start is taken after the stop and the aborted window's record,
+       with enable and warm as they are in that cycle. A write after it
+       applies to the next start

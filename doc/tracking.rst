@@ -108,7 +108,9 @@ The constants are:
    * - ``HANDOFF_PASSES``
      - 64
    * - ``LEAD_STEP``
-     - 5 input samples
+     - 516 input samples
+   * - ``HOLD_MAX``
+     - 112 held passes
    * - ``OFFER_MARGIN``
      - 32 input samples
    * - *K*
@@ -533,15 +535,14 @@ the window and its NCO update are:
 
 .. code-block:: text
 
-   E      = close.close_time + EPOCH + LEAD_STEP * (p + q)   update epoch after a result
+   E      = close.close_time + EPOCH + LEAD_STEP * p   update epoch after a result
    start  = ((T' + 32) >> 6) - h * R                        mod 2^48
    Tn     = T' >> 6
    fE     = wrap48(F' - ((W' * sat32(s48(Tn - E))) >> 16))
    fS     = wrap48(F' - ((W' * sat32(s48(Tn - start))) >> 16))
 
 Here *p* counts the windows of this result that could not settle before the
-one being built, from 0 (see below), and *q* the passes held before it (see
-"Windows that cannot settle"). The time from *E* to the window is
+one being built, from 0 (see below). The time from *E* to the window is
 limited to 2\ :sup:`31` - 1 samples in *fE*. With a period of more than
 about 2\ :sup:`31` samples and a rate that is not zero, the NCO frequency at
 the window then differs from *F'*.
@@ -568,18 +569,24 @@ settle"). The state is then propagated by
 one more period (*s* = *P*) and the test is repeated for the following
 window, with its own *G*. If a hand-off is still pending and ``seq_h``
 equals the sequence number of that following window, the hand-off is taken
-there instead, as above. *E* moves by ``LEAD_STEP`` for every further pass,
-whether it tests a window or is held, after a result as after a start (see
-"Enable and disable"), because each pass takes 73 cycles, less than the 80
-cycles by which the epoch moves.
+there instead, as above. *E* moves by ``LEAD_STEP`` for every further window
+that is tested, after a result as after a start (see "Enable and disable"),
+and not for passes that are held (see "Windows that cannot settle"). A pass
+takes 73 cycles, and a window is tested after at most ``HOLD_MAX`` held
+passes, so a tested window takes at most 113 × 73 = 8,249 cycles, less than
+the 8,256 cycles by which the epoch moves. The epochs, and with them the
+windows that are opened and the records, therefore do not depend on the
+bus, except where a stop ends a catch-up.
 
 After ``MAX_PASSES`` windows that cannot settle, the next window is opened
 where it is, even if it fails the test as well. It then carries
 ``win_unsettled``, so its result is read as unsettled and its record is never
-reported as measured. This happens only when a start names a ``START`` more
-than 255 periods in the past, and again after the result of such a window
-while its grid is still more than 255 periods behind. Held passes do not
-count toward ``MAX_PASSES``.
+reported as measured. This happens only when a start names a ``START`` so
+far in the past that its grid is still behind after 255 periods, with the
+epoch then 255 ``LEAD_STEP`` = 131,580 samples further on, and again after
+the result of such a window while its grid is still that far behind. At
+``PERIOD_MIN`` that is about 251 periods, and at longer periods close to 255.
+Held passes do not count toward ``MAX_PASSES``.
 
 Because an offered window passes the test on its snapshot start, the
 snapshot's own update epoch, 20 *R* before the snapshot start, is at least
@@ -703,19 +710,26 @@ to the window that is opened.
 
 The bank tests a further window of channel *c* only while
 ``record_queue_empty_i[chan_owner_i[c]]`` is high in the cycle in which the
-previous pass leaves the datapath, 47 cycles after that pass's record.
-Otherwise the next pass is held: it tests no window, writes no record and
-changes no channel state, and the channel passes through the datapath again
-73 cycles later. The first pass of a result or a start is never held, and
-neither is a pass of a hand-off search. A channel therefore has at most one
-of these records in its client's record queue at a time, so the queue of 24
-records cannot overflow from them, and the pace of a channel depends only on
-its own client's ring. When a stop of the channel is pending in the cycle in
-which a held pass is decided, that pass ends the catch-up. It tests and opens
-no window and writes no record, so the window that the last tested pass
-found unsettled yields no record and its sequence number is not used. The
-channel is left with no window outstanding, and the stop is then taken
-without an abort.
+previous pass leaves the datapath, 47 cycles after that pass's record, or
+once ``HOLD_MAX`` passes have been held for that window. Otherwise the next
+pass is held: it tests no window, writes no record and changes no channel
+state, and the channel passes through the datapath again 73 cycles later.
+The first pass of a result or a start is never held, and neither is a pass
+of a hand-off search. The holds of a window end 47 + 73 × 112 = 8,223 cycles
+after the record, later than a record that is alone in its client's queue
+can wait under the bus bound (see "Rings and the DMA" in the interface
+chapter). While no hold runs out, a channel has at most one of these records
+in its client's record queue at a time, and the pace of a channel depends
+only on its own client's ring. A window whose holds run out is tested
+anyway, and its record can then meet a full queue and be dropped and
+counted.
+
+When a stop of the channel is pending in the cycle in which a pass would be
+held, the pass is not held. It writes the record of the window that the last
+tested pass found unsettled, tests no further window and ends the catch-up.
+The channel is left with no window outstanding, and the stop is then taken
+without an abort. That record does not wait for the queue to empty, which
+happens to at most one record of each channel.
 
 The NCO latch of a window refers to input sample ``nco.sample_time``, the
 sample that completed the window's first decimated output, and not to the
@@ -803,12 +817,11 @@ prediction is tracked at once. A start takes enable and warm from the cycle in
 which the bank takes the enable, and a later CTRL write does not change it. The first window is built as in "Next window"
 with *s* = 0, where ``now_i`` is sampled when the bank takes the enable. Its
 sequence number is 0. The update epoch of window *p* of the start, counted
-from 0 over the windows that cannot settle, with *q* passes held before it
-(see "Windows that cannot settle"), is
+from 0 over the windows that cannot settle, is
 
 .. code-block:: text
 
-   E(p) = now_i + LEAD + LEAD_STEP * (p + q)
+   E(p) = now_i + LEAD + LEAD_STEP * p
 
 So the update of the window that is opened always leaves the bank at least
 58 samples before its epoch, and the slot has settle(*R*) samples to refill
@@ -841,9 +854,10 @@ one stop, with its abort and generation change, and then a new start after
 the aborted window's record. A pending stop waits for the channel's input in
 the datapath, for at most one result and two hand-offs of the channel that
 reach the head of their streams first, and for the inputs of the other
-channels ahead of it in the order below. A held pass ends the channel's
-input when a stop is pending, so holds do not lengthen this wait. The stop
-leaves the datapath within
+channels ahead of it in the order below. No pass is held while a stop is
+pending, and a pass that would be held ends the channel's catch-up instead
+(see "Windows that cannot settle"), so holds do not lengthen this wait. The
+stop leaves the datapath within
 (``MAX_PASSES`` + 2 ``HANDOFF_PASSES`` + 2)(73 + 24) = 37,345 cycles of the
 first low cycle, and an assertion in the bank checks this bound.
 
@@ -861,8 +875,11 @@ The datapath takes at most one input per cycle, in this priority:
 
 An input is taken only if no other input of its channel is in the datapath,
 so two updates of one channel never overlap. A held result or hand-off stalls
-its stream until the channel's earlier input has left. The chosen input is
-registered before the channel state is read. The datapath accepts an input in
+its stream until the channel's earlier input has left. A catch-up with held
+passes keeps its channel in the datapath for up to
+(``MAX_PASSES`` + 1)(``HOLD_MAX`` + 1) × 73 = 2,111,744 cycles, so a hand-off
+of that channel can wait that long at the head of its stream. The chosen
+input is registered before the channel state is read. The datapath accepts an input in
 every cycle, so its initiation interval is one cycle, and its latency is
 fixed:
 
@@ -877,7 +894,7 @@ fixed:
    * - Record and loss-of-lock pulse
      - 26
    * - Record of the *p*-th window after the input that cannot settle, with
-       *q* passes held before it
+       *q* passes held before it (at most ``HOLD_MAX`` for each window)
      - 26 + 73 (*p* + *q*)
    * - Window (queued), NCO update, acquisition window, ack, abort
      - 74, plus 73 for each further pass
@@ -930,11 +947,12 @@ correlator and hand-off searches are in place.
      - 51,270
 
 So the update of the first window of a loop leaves at least 14,266 cycles
-before its epoch. Each further pass, whether it tests a window that cannot
-settle or is held, adds 73 cycles and moves *E* by ``LEAD_STEP`` samples
-(80 cycles), so the margin only grows with the number of passes. A record
-queue that drains slowly therefore delays the window that is opened, but
-never makes its update late. The terms are bounded as follows.
+before its epoch. Each further tested window, with the passes held before
+it, adds at most (``HOLD_MAX`` + 1) × 73 = 8,249 cycles and moves *E* by
+``LEAD_STEP`` samples (8,256 cycles), so the margin grows by at least
+7 cycles for every tested window. A record queue that drains slowly
+therefore delays the window that is opened, but never makes its update
+late. The terms are bounded as follows.
 
 * A close waits until both lanes are past its ``close_time``. Every slot
   completes an output within 256 samples of its last one, and the output
