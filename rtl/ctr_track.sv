@@ -683,6 +683,11 @@ module ctr_track
     $error("ctr_track: the epoch lead of the last pass does not fit");
   end
 
+  // Keep a tested window with its held passes inside one LEAD_STEP
+  if (LEAD_STEP * 16 < (HOLD_MAX + 1) * PASS_CYCLES) begin : g_hold_check
+    $error("ctr_track: LEAD_STEP does not cover the held passes of a window");
+  end
+
 `ifndef SYNTHESIS
   logic [15:0] result_wait_q;
 

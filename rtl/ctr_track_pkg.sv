@@ -9,7 +9,7 @@ package ctr_track_pkg;
   localparam int unsigned LEAD = 64;
   localparam logic [7:0] MAX_PASSES = 8'd255;
   localparam logic [7:0] HANDOFF_PASSES = 8'd64;
-  localparam int unsigned LEAD_STEP = 516;
+  localparam int unsigned LEAD_STEP = 12_328;
   localparam int unsigned OFFER_MARGIN = 32;
   localparam int unsigned THIRD = 21_845;
   localparam int unsigned C_DOPPLER = 109_863_281;
@@ -17,14 +17,15 @@ package ctr_track_pkg;
   localparam int unsigned K_NUM_W = 57;
 
   // Held passes before a further window is tested anyway
-  // Under the bus bound a record alone in its queue leaves it within 8,217 cycles,
-  // and a held channel looks at the queue every 73 cycles from 47 cycles after its
-  // record. LEAD_STEP covers the held passes and the test, 516 x 16 >= 113 x 73.
-  localparam int unsigned HOLD_MAX = 112;
+  // Under the bus bound a record with 23 others ahead of it leaves its queue within
+  // 197,183 cycles, and a held channel looks at the queue every 73 cycles from 47
+  // cycles after its record. LEAD_STEP covers the held passes and the test,
+  // 12,328 x 16 >= 2,702 x 73.
+  localparam int unsigned HOLD_MAX = 2_701;
   localparam int unsigned HOLD_W = $clog2(HOLD_MAX + 1);
 
   // Epoch lead of a token, up to UPDATE_EPOCH plus LEAD_STEP for each tested pass
-  localparam int unsigned EPOCH_LEAD_W = 18;
+  localparam int unsigned EPOCH_LEAD_W = 22;
 
   // Widths of the state
   localparam int unsigned FREQ_W = 48;

@@ -125,7 +125,7 @@ class Scenario:
     # and then every 73 cycles, so the passes held after each record follow, up to
     # HOLD_MAX. limit is the most records of one channel that a queue may hold.
     def drain(self, cycles, limit=1):
-        checks = [RECORD_TO_CHECK + PASS_CYCLES * k for k in range(1000)]
+        checks = [RECORD_TO_CHECK + PASS_CYCLES * k for k in range(tm.HOLD_MAX + 2)]
         assert all(abs(check - cycles) > 8 for check in checks), cycles
         self.bank.hold = min(sum(1 for check in checks if check <= cycles), tm.HOLD_MAX)
         self.stim.append("drain {:x} {:x}".format(cycles, limit))
@@ -308,13 +308,14 @@ def test_warm_ramp(seed, carrier_phase):
 def test_skip(seed, carrier_phase):
     """A period shorter than window, epoch and settling skips periods."""
     sc = start_scenario("skip", seed, carrier_phase)
-    period = 12_000
+    period = 20_000
     sc.truth[4] = Truth(30_000, period, -5_000.0, 50.0)
     sc.write_cfg(4, tracking_cfg(period, 30_000, -5_000.0, 50.0, owner=0, gain_rate=2000))
     seqs = []
 
-    # Close LEAD_STEP early, so that the second window meets its moved epoch exactly
-    early = -tm.LEAD_STEP
+    # Close early, so that the second window meets its moved epoch exactly
+    # Window, epoch and settling span 24,000 samples here.
+    early = 2 * (period - 12_000) - tm.LEAD_STEP
     for _ in range(8):
         sc.result(4, close_shift=early)
         seqs.append(sc.window[4]["seq"])
@@ -874,7 +875,7 @@ def test_enable_passes(seed, carrier_phase):
     """Starts whose first window settles 254 windows after the enable, and one
     that reaches MAX_PASSES and opens a window that cannot settle."""
     sc = start_scenario("enable_passes", seed, carrier_phase)
-    period = 12_000
+    period = 20_000
     now = 5_000_000
     sc.set_now(now)
     sc.stim.append("epochs 1")
@@ -995,11 +996,11 @@ def test_catch_up(seed, carrier_phase):
     now = 40_000_000
     sc.set_now(now)
 
-    # Start 506 periods back, so the window opened unsettled lies 251 periods back
-    # and the MAX_PASSES windows after its result end 4 periods ahead, just short
-    # of the epoch that moved by LEAD_STEP for each of them
+    # Start about 414.5 periods back, so the window opened unsettled lies about 160
+    # periods back and the MAX_PASSES windows after its result end 95.5 periods
+    # ahead, just short of the epoch that moved by LEAD_STEP for each of them
     cases = [(0, 1), (1, 0)]
-    first = tm.mask(now - 506 * period, 48)
+    first = tm.mask(now - 415 * period + 16_000, 48)
     for c, warm in cases:
         sc.truth[c] = Truth(first, period, 0.0, 0.0)
         sc.write_cfg(c, tracking_cfg(period, first, 0.0, 0.0, warm=warm, owner=c), wait=0)
@@ -1067,7 +1068,7 @@ def test_queue_hold(seed, carrier_phase):
     sc.set_now(close)
     for c, warm in cases:
         sc.result(c, status=tm.CORR_OK if warm else tm.CORR_EMPTY, close_time=close, wait=0)
-    sc.wait(15_000)
+    sc.wait(20_000)
     for c, warm in cases:
         assert not sc.bank.ch[c].win_unsettled
         mine = channel_records(sc, c)
@@ -1084,23 +1085,60 @@ def test_queue_hold(seed, carrier_phase):
     sc.wait(300)
     sc.stim.append("longest 1")
 
-    # A queue that drains one record in 8,600 cycles outlasts HOLD_MAX holds, so a
-    # channel started 6 periods back has up to two records queued at a time
-    sc.drain(8_600, limit=2)
+    # A queue that drains one record in 199,000 cycles outlasts HOLD_MAX holds, so
+    # a channel started 3 periods back has up to two records queued at a time
+    sc.drain(199_000, limit=2)
     assert sc.bank.hold == tm.HOLD_MAX
     now = tm.mask(now + 3 * period, 48)
     sc.set_now(now)
-    behind = tm.mask(now - 6 * period, 48)
+    behind = tm.mask(now - 3 * period, 48)
     sc.truth[2] = Truth(behind, period, 0.0, 0.0)
     sc.write_cfg(2, tracking_cfg(period, behind, 0.0, 0.0, warm=1, owner=2), wait=0)
-    sc.wait(7 * (tm.HOLD_MAX + 1) * PASS_CYCLES)
+    opened = sc.window[2]["seq"]
+    assert opened > 2, opened
+    sc.wait(opened * (tm.HOLD_MAX + 1) * PASS_CYCLES + 1_000)
     sc.stim.append("longest 2")
-    assert [r["seq"] for r in channel_records(sc, 2)] == list(range(7))
-    assert sc.window[2]["seq"] == 7
-    assert sc.update[2]["epoch"] == tm.mask(now + tm.LEAD + tm.LEAD_STEP * 7, 48)
+    assert [r["seq"] for r in channel_records(sc, 2)] == list(range(opened))
+    assert sc.update[2]["epoch"] == tm.mask(now + tm.LEAD + tm.LEAD_STEP * opened, 48)
     print("tracking model: queue_hold tests each window after {} held passes".format(
         sc.bank.hold))
     sc.result(2, wait=300)
+    return sc
+
+
+def test_queue_shared(seed, carrier_phase):
+    """Three channels of one client catch up together while its record queue
+    drains one record in 8,100 cycles. Each channel waits for the records of the
+    others as well, up to 24,300 cycles, and no record is lost or queued twice."""
+    sc = start_scenario("queue_shared", seed, carrier_phase)
+    sc.drain(8_100)
+    period = 32_768
+    now = 40_000_000
+    sc.set_now(now)
+    sc.stim.append("epochs 1")
+
+    # Start three channels of client 1 six periods back
+    channels = [3, 4, 5]
+    behind = tm.mask(now - 6 * period, 48)
+    for c in channels:
+        sc.truth[c] = Truth(behind, period, 0.0, 0.0)
+        sc.write_cfg(c, tracking_cfg(period, behind, 0.0, 0.0, warm=1, owner=1), wait=0)
+
+    # Each tested window waits for the queue to empty
+    opened = sc.window[channels[0]]["seq"]
+    assert opened > 4, opened
+    sc.wait((opened + 1) * (3 * 8_100 + 2 * PASS_CYCLES))
+    sc.stim.append("longest 3")
+    for c in channels:
+        assert sc.window[c]["seq"] == opened
+        assert [r["seq"] for r in channel_records(sc, c)] == list(range(opened))
+        assert sc.update[c]["epoch"] == tm.mask(now + tm.LEAD + tm.LEAD_STEP * opened, 48)
+    print("tracking model: queue_shared opens window {} of each channel".format(opened))
+
+    # The channels go on from the window that settled
+    for c in channels:
+        sc.result(c, wait=0)
+    sc.wait(300)
     return sc
 
 
@@ -1231,6 +1269,7 @@ TESTS = {
     "offer_margin": test_offer_margin,
     "queue_hold": test_queue_hold,
     "queue_hold_stop": test_queue_hold_stop,
+    "queue_shared": test_queue_shared,
     "warm_write": test_warm_write,
 }
 
