@@ -754,23 +754,29 @@ The limit of 4 outstanding bursts does not lengthen this wait. A client with
 4 outstanding bursts chose the oldest of them before at least three others,
 so its last beat came at least 13 cycles before the record, its response
 comes within 2,035 cycles of the record, and the client is then chosen within
-three more bursts, within 8,197 cycles of the record. Each further record in
-the queue adds up to 4 × 2,054 = 8,216 cycles.
+three more bursts, within 8,197 cycles of the record. Each further record
+ahead of it in the queue adds up to 4 × 2,054 = 8,216 cycles, so a record with
+23 others ahead of it is chosen, and so leaves the queue, within
+8,215 + 23 × 8,216 = 197,183 cycles of the record. The holds of a window in
+the tracking bank end 47 + 73 × 2,701 = 197,220 cycles after the channel's
+previous record.
 
 No record of a ring whose occupancy stays below its size is lost while the
-bus keeps this bound and no hold of the tracking bank runs out. Every
-channel then has at most one record in its client's queue, apart from the
-record that a pending stop lets a held pass write, because the records of
-windows that cannot settle after the first pass of a result or a start wait
-for the queue to empty, and a channel's other records are a window spacing
-apart. The tracking bank does not pace starts, so this holds
-only while each channel is started at most once per window spacing of the
-client's channels. The holds cover a record of a window that cannot settle
-that is alone in its queue. When records of other channels of the client are
-queued with it, for example when two channels of one client catch up at the
-same time, the queue can take longer to empty, the holds of the waiting
-channels can run out, and a queue can then fill and drop records. Records
-reach the bus in the order the tracking bank emits them, per client.
+bus keeps this bound, the records of windows that cannot settle included.
+Every channel has at most one record in its client's queue, apart from the
+record that a pending stop lets a held pass write. A record of a window that
+cannot settle after the first pass of a result or a start is written only
+when the queue is empty or after ``HOLD_MAX`` holds, and in both cases the
+channel's previous record has left, while a channel's other records are a
+window spacing apart. Apart from such a stop, a queue therefore holds at most
+one record of each of the client's channels, 24 in all, and no record waits
+behind more than 23 others. The tracking
+bank does not pace starts, so this holds only while each channel is started
+at most once per window spacing of the client's channels. A hold can still
+run out, when records of other channels enter the queue after the channel's
+own record, and the window is then tested with the channel's record already
+gone. Records reach the bus in the order the tracking bank emits them, per
+client.
 
 When a ring is disabled, the DMA issues no new bursts for it, drops and
 counts the queued records, and waits for the outstanding responses. The ring

@@ -617,6 +617,10 @@ discards a hand-off whose generation no longer matches. The result is found
 when the bank accepts it, and the acknowledgement's sequence number is
 reported. When no peak passes, when the bank refuses the hand-off, or when
 the generation no longer matches, the result is reported with ``found`` = 0.
+The bank takes a hand-off only after any catch-up of its channel, so under
+a slow bus a hand-off can wait up to 50,494,976 cycles (about 112 ms) behind a
+held catch-up (see "Order of inputs" in the tracking bank chapter), and the
+verification flow waits with it.
 
 Hand-off time
 -------------

@@ -108,9 +108,9 @@ The constants are:
    * - ``HANDOFF_PASSES``
      - 64
    * - ``LEAD_STEP``
-     - 516 input samples
+     - 12,328 input samples
    * - ``HOLD_MAX``
-     - 112 held passes
+     - 2,701 held passes
    * - ``OFFER_MARGIN``
      - 32 input samples
    * - *K*
@@ -573,19 +573,21 @@ there instead, as above. *E* moves by ``LEAD_STEP`` for every further window
 that is tested, after a result as after a start (see "Enable and disable"),
 and not for passes that are held (see "Windows that cannot settle"). A pass
 takes 73 cycles, and a window is tested after at most ``HOLD_MAX`` held
-passes, so a tested window takes at most 113 × 73 = 8,249 cycles, less than
-the 8,256 cycles by which the epoch moves. The epochs, and with them the
-windows that are opened and the records, therefore do not depend on the
-bus, except where a stop ends a catch-up.
+passes, so a tested window takes at most 2,702 × 73 = 197,246 cycles, less
+than the 197,248 cycles by which the epoch moves. The epochs, and with them
+the windows that are opened and the records, therefore do not depend on the
+bus, except where a stop ends a catch-up. ``LEAD_STEP`` matters only from the
+second tested window of a catch-up (*p* ≥ 1), so a channel whose windows are
+spaced as the scheduler's waiting bound asks is not affected by it.
 
 After ``MAX_PASSES`` windows that cannot settle, the next window is opened
 where it is, even if it fails the test as well. It then carries
 ``win_unsettled``, so its result is read as unsettled and its record is never
 reported as measured. This happens only when a start names a ``START`` so
 far in the past that its grid is still behind after 255 periods, with the
-epoch then 255 ``LEAD_STEP`` = 131,580 samples further on, and again after
+epoch then 255 ``LEAD_STEP`` = 3,143,640 samples further on, and again after
 the result of such a window while its grid is still that far behind. At
-``PERIOD_MIN`` that is about 251 periods, and at longer periods close to 255.
+``PERIOD_MIN`` that is about 159 periods, and at longer periods close to 255.
 Held passes do not count toward ``MAX_PASSES``.
 
 Because an offered window passes the test on its snapshot start, the
@@ -715,14 +717,15 @@ once ``HOLD_MAX`` passes have been held for that window. Otherwise the next
 pass is held: it tests no window, writes no record and changes no channel
 state, and the channel passes through the datapath again 73 cycles later.
 The first pass of a result or a start is never held, and neither is a pass
-of a hand-off search. The holds of a window end 47 + 73 × 112 = 8,223 cycles
-after the record, later than a record that is alone in its client's queue
-can wait under the bus bound (see "Rings and the DMA" in the interface
-chapter). While no hold runs out, a channel has at most one of these records
-in its client's record queue at a time, and the pace of a channel depends
-only on its own client's ring. A window whose holds run out is tested
-anyway, and its record can then meet a full queue and be dropped and
-counted.
+of a hand-off search. The holds of a window end 47 + 73 × 2,701 = 197,220
+cycles after the record, later than a record with 23 others ahead of it in
+its client's queue can wait under the bus bound (see "Rings and the DMA" in
+the interface chapter). A channel therefore has at most one of these
+records in its client's record queue at a time, and the pace of a channel
+depends only on its own client's ring. A window whose holds run out is
+tested anyway. Under the bus bound that happens only when records of other
+channels entered the queue after the channel's own record, which has then
+left.
 
 When a stop of the channel is pending in the cycle in which a pass would be
 held, the pass is not held. It writes the record of the window that the last
@@ -877,7 +880,7 @@ An input is taken only if no other input of its channel is in the datapath,
 so two updates of one channel never overlap. A held result or hand-off stalls
 its stream until the channel's earlier input has left. A catch-up with held
 passes keeps its channel in the datapath for up to
-(``MAX_PASSES`` + 1)(``HOLD_MAX`` + 1) × 73 = 2,111,744 cycles, so a hand-off
+(``MAX_PASSES`` + 1)(``HOLD_MAX`` + 1) × 73 = 50,494,976 cycles, so a hand-off
 of that channel can wait that long at the head of its stream. The chosen
 input is registered before the channel state is read. The datapath accepts an input in
 every cycle, so its initiation interval is one cycle, and its latency is
@@ -948,9 +951,9 @@ correlator and hand-off searches are in place.
 
 So the update of the first window of a loop leaves at least 14,266 cycles
 before its epoch. Each further tested window, with the passes held before
-it, adds at most (``HOLD_MAX`` + 1) × 73 = 8,249 cycles and moves *E* by
-``LEAD_STEP`` samples (8,256 cycles), so the margin grows by at least
-7 cycles for every tested window. A record queue that drains slowly
+it, adds at most (``HOLD_MAX`` + 1) × 73 = 197,246 cycles and moves *E* by
+``LEAD_STEP`` samples (197,248 cycles), so the margin grows by at least
+2 cycles for every tested window. A record queue that drains slowly
 therefore delays the window that is opened, but never makes its update
 late. The terms are bounded as follows.
 
