@@ -44,7 +44,8 @@ module ctr_track
     output client_t                         record_client_o,
     output record_t                         record_o,
     output logic                            lock_lost_valid_o,
-    output channel_t                        lock_lost_channel_o
+    output channel_t                        lock_lost_channel_o,
+    input  logic         [ NUM_CLIENTS-1:0] record_queue_empty_i
 );
 
   // Tokens, results and configuration words are read a few fields at a time.
@@ -70,6 +71,7 @@ module ctr_track
   logic        [   CHAN_SPAN-1:0] outstanding_pad;
   logic        [   CHAN_SPAN-1:0] inflight_pad;
   logic        [   CHAN_SPAN-1:0] pending_pad;
+  logic        [   CHAN_SPAN-1:0] stop_pending_pad;
   logic        [   CHAN_SPAN-1:0] cfg_pending_pad;
   lock_state_e [   CHAN_SPAN-1:0] lock_pad;
   generation_t [   CHAN_SPAN-1:0] generation_pad;
@@ -80,6 +82,7 @@ module ctr_track
   assign outstanding_pad = CHAN_SPAN'(outstanding_q);
   assign inflight_pad = CHAN_SPAN'(inflight_q);
   assign pending_pad = CHAN_SPAN'(pending_q);
+  assign stop_pending_pad = CHAN_SPAN'(stop_pending_q);
   assign cfg_pending_pad = CHAN_SPAN'(cfg_pending_i);
   assign lock_pad = $bits(lock_pad)'(lock_q);
   assign generation_pad = $bits(generation_pad)'(generation_q);
@@ -232,17 +235,35 @@ module ctr_track
     end
   end
 
+  // Hold a further window while the owner's record queue is not empty
+  // At most HOLD_MAX passes are held for one window, and a pending stop turns a
+  // hold into a last pass that writes the record of the window found unsettled.
+  // The queue flag is read only into the token, never into the input choice.
+  logic              hold_wait;
+  logic              hold_pass;
+  logic [HOLD_W-1:0] hold_count;
+
+  assign hold_count = out_token.held ? out_token.holds : '0;
+  assign hold_wait = out_token.op != OP_HANDOFF && hold_count != HOLD_W'(HOLD_MAX) &&
+      !record_queue_empty_i[owner_pad[out_token.channel]];
+  assign hold_pass = hold_wait && !stop_pending_pad[out_token.channel];
+
   // Load the token only when an input is taken, so that the wide input
   // multiplexer is not evaluated while the bank is idle
   always_ff @(posedge clk_i) begin
     if (recirculate) begin
       skid_q <= out_token;
       skid_q.first <= 1'b0;
-      skid_q.pass <= out_token.pass + 8'd1;
-      skid_q.epoch_lead <= out_token.epoch_lead + EPOCH_LEAD_W'(LEAD_STEP);
-      skid_q.prop_toa <= out_token.toa_next;
-      skid_q.prop_freq <= out_token.freq_next;
-      skid_q.prop_rate <= out_token.rate_next;
+      skid_q.held <= hold_wait;
+      skid_q.closing <= hold_wait && !hold_pass;
+      skid_q.holds <= hold_count + HOLD_W'(hold_pass);
+      if (!out_token.held) begin
+        skid_q.pass <= out_token.pass + 8'd1;
+        skid_q.epoch_lead <= out_token.epoch_lead + EPOCH_LEAD_W'(LEAD_STEP);
+        skid_q.prop_toa <= out_token.toa_next;
+        skid_q.prop_freq <= out_token.freq_next;
+        skid_q.prop_rate <= out_token.rate_next;
+      end
     end else if (take_new) begin
       skid_q            <= '0;
       skid_q.first      <= 1'b1;
@@ -270,7 +291,8 @@ module ctr_track
       end else if (take_stop) begin
         skid_q.op <= OP_STOP;
       end else begin
-        skid_q.op <= OP_START;
+        skid_q.op   <= OP_START;
+        skid_q.warm <= cfg_pad[start_channel].warm;
       end
     end
   end
@@ -368,6 +390,7 @@ module ctr_track
 
   assign record_first = update_valid && record_token.first && record_token.op == OP_RESULT;
   assign record_skip = update_valid && !record_token.first &&
+      (!record_token.held || record_token.closing) &&
       (record_token.op == OP_RESULT || record_token.op == OP_START);
   assign record_valid = record_first || record_skip;
 
@@ -455,8 +478,8 @@ module ctr_track
 
   assign exit_channel = out_token.channel;
   assign exit_cfg = cfg_pad[exit_channel];
-  assign exit_open = finish && ((out_token.op == OP_RESULT && out_token.running) ||
-      out_token.op == OP_START);
+  assign exit_open = finish && !out_token.held &&
+      ((out_token.op == OP_RESULT && out_token.running) || out_token.op == OP_START);
   assign handoff_accepted = out_token.accept && out_token.handoff_done;
   assign pending_after = (out_token.op == OP_RESULT) && out_token.pending &&
       !(out_token.take_handoff || out_token.restart);
@@ -540,6 +563,12 @@ module ctr_track
 
       if (finish) begin
         inflight_q[exit_channel] <= 1'b0;
+
+        // A held pass ends only as the last pass before a stop, and opens no window
+        if (out_token.held) begin
+          outstanding_q[exit_channel] <= 1'b0;
+        end
+
         case (out_token.op)
           OP_RESULT: begin
             if (out_token.running) begin
@@ -643,13 +672,20 @@ module ctr_track
   // Bound the wait of a disable
   // A pending stop waits for the channel's own token, then for at most one result
   // and two hand-offs of the channel already at the head of their streams, and
-  // every pass of these can be held by one input of each other channel.
+  // every pass of these can wait for one input of each other channel. No pass is
+  // held once the stop is pending, and a held pass in flight then stands in for a
+  // tested one, so holds add no pass.
   localparam int unsigned STOP_HOLD_MAX = (PASS_CYCLES + NUM_CHANNELS) *
       (int'(MAX_PASSES) + 2 * int'(HANDOFF_PASSES) + 2);
 
   // Keep the epoch of the last pass inside the token's lead field
   if (UPDATE_EPOCH + LEAD_STEP * int'(MAX_PASSES) >= 2 ** EPOCH_LEAD_W) begin : g_lead_check
     $error("ctr_track: the epoch lead of the last pass does not fit");
+  end
+
+  // Keep a tested window with its held passes inside one LEAD_STEP
+  if (LEAD_STEP * 16 < (HOLD_MAX + 1) * PASS_CYCLES) begin : g_hold_check
+    $error("ctr_track: LEAD_STEP does not cover the held passes of a window");
   end
 
 `ifndef SYNTHESIS
@@ -698,6 +734,10 @@ module ctr_track
   `CTR_ASSERT(result_hold_a, 32'(result_wait_q) <= RESULT_HOLD_MAX)
   `CTR_ASSERT(stop_start_a, take_start |-> !stop_pending_q[take_channel])
   `CTR_ASSERT(stop_flags_a, (stop_pending_q & ~(running_q | starting_q)) == '0)
+  `CTR_ASSERT(held_later_a,
+              skid_valid_q && skid_q.held |-> !skid_q.first && skid_q.op != OP_HANDOFF)
+  `CTR_ASSERT(held_end_a, finish && out_token.held |-> out_token.closing)
+  `CTR_ASSERT(held_count_a, skid_valid_q && skid_q.held |-> 32'(skid_q.holds) <= HOLD_MAX)
   `CTR_ASSERT_KNOWN(record_valid_known_a, record_valid_o)
   `CTR_ASSERT_KNOWN(open_valid_known_a, open_valid_o)
   // verilator lint_on SYNCASYNCNET

@@ -9,6 +9,8 @@ import track_model as tm
 
 FC = 1_616_000_000
 CN0_GOOD = 45 * 256
+PASS_CYCLES = 73
+RECORD_TO_CHECK = 47
 
 
 class Truth:
@@ -109,6 +111,24 @@ class Scenario:
         self.settle_enable(c)
         if wait:
             self.wait(wait)
+
+    # CTRL enable and warm together, written at once
+    def ctrl_word(self, c, enable, warm, wait=0):
+        self.stim.append("ctrl {:x} {:x} {:x}".format(c, enable, warm))
+        self.active[c] = self.active[c].copy(enable=enable, warm=warm)
+        self.settle_enable(c)
+        if wait:
+            self.wait(wait)
+
+    # Record queues that drain one record in the given number of cycles
+    # A catch-up pass is tested 47 cycles after the previous record left the bank
+    # and then every 73 cycles, so the passes held after each record follow, up to
+    # HOLD_MAX. limit is the most records of one channel that a queue may hold.
+    def drain(self, cycles, limit=1):
+        checks = [RECORD_TO_CHECK + PASS_CYCLES * k for k in range(tm.HOLD_MAX + 2)]
+        assert all(abs(check - cycles) > 8 for check in checks), cycles
+        self.bank.hold = min(sum(1 for check in checks if check <= cycles), tm.HOLD_MAX)
+        self.stim.append("drain {:x} {:x}".format(cycles, limit))
 
     def wait(self, cycles):
         self.stim.append("wait {:x}".format(cycles))
@@ -288,13 +308,14 @@ def test_warm_ramp(seed, carrier_phase):
 def test_skip(seed, carrier_phase):
     """A period shorter than window, epoch and settling skips periods."""
     sc = start_scenario("skip", seed, carrier_phase)
-    period = 12_000
+    period = 20_000
     sc.truth[4] = Truth(30_000, period, -5_000.0, 50.0)
     sc.write_cfg(4, tracking_cfg(period, 30_000, -5_000.0, 50.0, owner=0, gain_rate=2000))
     seqs = []
 
-    # Close LEAD_STEP early, so that the second window meets its moved epoch exactly
-    early = -tm.LEAD_STEP
+    # Close early, so that the second window meets its moved epoch exactly
+    # Window, epoch and settling span 24,000 samples here.
+    early = 2 * (period - 12_000) - tm.LEAD_STEP
     for _ in range(8):
         sc.result(4, close_shift=early)
         seqs.append(sc.window[4]["seq"])
@@ -854,7 +875,7 @@ def test_enable_passes(seed, carrier_phase):
     """Starts whose first window settles 254 windows after the enable, and one
     that reaches MAX_PASSES and opens a window that cannot settle."""
     sc = start_scenario("enable_passes", seed, carrier_phase)
-    period = 12_000
+    period = 20_000
     now = 5_000_000
     sc.set_now(now)
     sc.stim.append("epochs 1")
@@ -975,9 +996,11 @@ def test_catch_up(seed, carrier_phase):
     now = 40_000_000
     sc.set_now(now)
 
-    # Start 510 periods back, so the window opened unsettled lies 255 periods back
+    # Start about 414.5 periods back, so the window opened unsettled lies about 160
+    # periods back and the MAX_PASSES windows after its result end 95.5 periods
+    # ahead, just short of the epoch that moved by LEAD_STEP for each of them
     cases = [(0, 1), (1, 0)]
-    first = tm.mask(now - 510 * period, 48)
+    first = tm.mask(now - 415 * period + 16_000, 48)
     for c, warm in cases:
         sc.truth[c] = Truth(first, period, 0.0, 0.0)
         sc.write_cfg(c, tracking_cfg(period, first, 0.0, 0.0, warm=warm, owner=c), wait=0)
@@ -1012,6 +1035,176 @@ def test_catch_up(seed, carrier_phase):
     sc.wait(300)
     for c, _ in cases:
         assert sc.window[c]["seq"] == last + 1
+    return sc
+
+
+def test_queue_hold(seed, carrier_phase):
+    """Catch-up records of a start and of a result meet record queues that drain
+    one record in 150 cycles, slower than the bank tests windows. Each further
+    window waits until its client's queue is empty, so no queue holds more than
+    one record of the channel, and the epoch moves only for tested windows. A
+    queue slower than HOLD_MAX held passes then lets each window be tested after
+    HOLD_MAX holds, with its update still in time."""
+    sc = start_scenario("queue_hold", seed, carrier_phase)
+    sc.drain(150)
+    period = 32_768
+    now = 40_000_000
+    sc.set_now(now)
+    sc.stim.append("epochs 1")
+
+    # Start 300 periods back, so the window opened after MAX_PASSES lies 45 back
+    cases = [(0, 1), (1, 0)]
+    first = tm.mask(now - 300 * period, 48)
+    for c, warm in cases:
+        sc.truth[c] = Truth(first, period, 0.0, 0.0)
+        sc.write_cfg(c, tracking_cfg(period, first, 0.0, 0.0, warm=warm, owner=c), wait=0)
+    sc.wait(70_000)
+    for c, _ in cases:
+        assert sc.window[c]["seq"] == tm.MAX_PASSES and sc.bank.ch[c].win_unsettled
+        assert sc.update[c]["epoch"] == tm.mask(now + tm.LEAD + tm.LEAD_STEP * tm.MAX_PASSES, 48)
+
+    # The result of that window tests the rest of its grid
+    close = tm.mask(now + 2_000, 48)
+    sc.set_now(close)
+    for c, warm in cases:
+        sc.result(c, status=tm.CORR_OK if warm else tm.CORR_EMPTY, close_time=close, wait=0)
+    sc.wait(20_000)
+    for c, warm in cases:
+        assert not sc.bank.ch[c].win_unsettled
+        mine = channel_records(sc, c)
+        assert [r["seq"] for r in mine] == list(range(sc.window[c]["seq"])), c
+        tested = sc.window[c]["seq"] - tm.MAX_PASSES - 1
+        assert tested > 40, tested
+        assert sc.update[c]["epoch"] == tm.mask(close + tm.EPOCH + tm.LEAD_STEP * tested, 48)
+    print("tracking model: queue_hold with {} held passes after each record".format(
+        sc.bank.hold))
+
+    # The channels go on from the window that settled
+    for c, warm in cases:
+        sc.result(c, status=tm.CORR_OK if warm else tm.CORR_EMPTY, wait=0)
+    sc.wait(300)
+    sc.stim.append("longest 1")
+
+    # A queue that drains one record in 199,000 cycles outlasts HOLD_MAX holds, so
+    # a channel started 3 periods back has up to two records queued at a time
+    sc.drain(199_000, limit=2)
+    assert sc.bank.hold == tm.HOLD_MAX
+    now = tm.mask(now + 3 * period, 48)
+    sc.set_now(now)
+    behind = tm.mask(now - 3 * period, 48)
+    sc.truth[2] = Truth(behind, period, 0.0, 0.0)
+    sc.write_cfg(2, tracking_cfg(period, behind, 0.0, 0.0, warm=1, owner=2), wait=0)
+    opened = sc.window[2]["seq"]
+    assert opened > 2, opened
+    sc.wait(opened * (tm.HOLD_MAX + 1) * PASS_CYCLES + 1_000)
+    sc.stim.append("longest 2")
+    assert [r["seq"] for r in channel_records(sc, 2)] == list(range(opened))
+    assert sc.update[2]["epoch"] == tm.mask(now + tm.LEAD + tm.LEAD_STEP * opened, 48)
+    print("tracking model: queue_hold tests each window after {} held passes".format(
+        sc.bank.hold))
+    sc.result(2, wait=300)
+    return sc
+
+
+def test_queue_shared(seed, carrier_phase):
+    """Three channels of one client catch up together while its record queue
+    drains one record in 8,100 cycles. Each channel waits for the records of the
+    others as well, up to 24,300 cycles, and no record is lost or queued twice."""
+    sc = start_scenario("queue_shared", seed, carrier_phase)
+    sc.drain(8_100)
+    period = 32_768
+    now = 40_000_000
+    sc.set_now(now)
+    sc.stim.append("epochs 1")
+
+    # Start three channels of client 1 six periods back
+    channels = [3, 4, 5]
+    behind = tm.mask(now - 6 * period, 48)
+    for c in channels:
+        sc.truth[c] = Truth(behind, period, 0.0, 0.0)
+        sc.write_cfg(c, tracking_cfg(period, behind, 0.0, 0.0, warm=1, owner=1), wait=0)
+
+    # Each tested window waits for the queue to empty
+    opened = sc.window[channels[0]]["seq"]
+    assert opened > 4, opened
+    sc.wait((opened + 1) * (3 * 8_100 + 2 * PASS_CYCLES))
+    sc.stim.append("longest 3")
+    for c in channels:
+        assert sc.window[c]["seq"] == opened
+        assert [r["seq"] for r in channel_records(sc, c)] == list(range(opened))
+        assert sc.update[c]["epoch"] == tm.mask(now + tm.LEAD + tm.LEAD_STEP * opened, 48)
+    print("tracking model: queue_shared opens window {} of each channel".format(opened))
+
+    # The channels go on from the window that settled
+    for c in channels:
+        sc.result(c, wait=0)
+    sc.wait(300)
+    return sc
+
+
+def test_queue_hold_stop(seed, carrier_phase):
+    """A disable that meets a held pass of a start's catch-up lets that pass write
+    the record of the window found unsettled, then ends the start with no window
+    opened and no abort, and a new enable starts over."""
+    sc = start_scenario("queue_hold_stop", seed, carrier_phase)
+    sc.drain(150, limit=2)
+    period = 32_768
+    now = 40_000_000
+    sc.set_now(now)
+    first = tm.mask(now - 40 * period, 48)
+    sc.truth[5] = Truth(first, period, 0.0, 0.0)
+    cfg = tracking_cfg(period, first, 0.0, 0.0, warm=1, owner=2)
+
+    # Passes 0, 1 and 4 test windows 0 to 2 and write records 0 and 1. The disable
+    # is pending from about cycle 402, so held pass 6 at cycle 438 writes record 2
+    # and ends the start.
+    sc.bank.stop_records = 3
+    sc.write_cfg(5, cfg, wait=400)
+    assert sc.window[5] is None and not sc.bank.ch[5].outstanding
+    sc.ctrl(5, 0, wait=3_000)
+    sc.stim.append("longest 2")
+    assert [r["seq"] for r in channel_records(sc, 5)] == [0, 1, 2]
+    assert not any(stream == "abort" for stream in (e.split()[0] for e in sc.exp))
+
+    # Enable again from a START that settles at once
+    sc.stim.append("drain 0 1")
+    sc.bank.hold = 0
+    start = tm.mask(now + 100_000, 48)
+    sc.truth[5] = Truth(start, period, 0.0, 0.0)
+    sc.write_cfg(5, cfg.copy(start=start, enable=1), wait=400)
+    assert sc.window[5]["seq"] == 0
+    sc.result(5)
+    return sc
+
+
+def test_warm_write(seed, carrier_phase):
+    """A start takes warm from the cycle in which it takes the enable, not from a
+    CTRL write that follows at once."""
+    sc = start_scenario("warm_write", seed, carrier_phase)
+    period = 32_768
+    now = 2_000_000
+    sc.set_now(now)
+    first = tm.mask(now - 5 * period, 48)
+
+    # Warm start, then CTRL = 0 at the next access
+    sc.truth[3] = Truth(first, period, 0.0, 0.0)
+    sc.write_cfg(3, tracking_cfg(period, first, 0.0, 0.0, warm=0, owner=2, enable=0), wait=20)
+    sc.ctrl_word(3, 1, 1, wait=1)
+    sc.ctrl_word(3, 0, 0, wait=2_000)
+    mine = channel_records(sc, 3)
+    assert mine[0]["lock_state"] == tm.PULL_IN and mine[0]["miss_reason"] == tm.MISS_NOT_SETTLED
+    sc.result(3, status=tm.CORR_ABORTED)
+    assert not sc.bank.ch[3].outstanding and not sc.bank.ch[3].running
+
+    # Cold start, then CTRL = 3 at the next access
+    sc.truth[4] = Truth(first, period, 0.0, 0.0)
+    sc.write_cfg(4, tracking_cfg(period, first, 0.0, 0.0, warm=0, owner=3, enable=0), wait=20)
+    sc.ctrl_word(4, 1, 0, wait=1)
+    sc.ctrl_word(4, 1, 1, wait=2_000)
+    mine = channel_records(sc, 4)
+    assert mine[0]["lock_state"] == tm.ACQUIRING and mine[0]["miss_reason"] == tm.MISS_ACQUIRING
+    assert sc.bank.ch[4].lock == tm.ACQUIRING
+    sc.result(4, status=tm.CORR_EMPTY)
     return sc
 
 
@@ -1074,6 +1267,10 @@ TESTS = {
     "handoff_long": test_handoff_long,
     "catch_up": test_catch_up,
     "offer_margin": test_offer_margin,
+    "queue_hold": test_queue_hold,
+    "queue_hold_stop": test_queue_hold_stop,
+    "queue_shared": test_queue_shared,
+    "warm_write": test_warm_write,
 }
 
 
