@@ -753,6 +753,11 @@ records differ between builds.
    * - ``sched_cold_quota``
      - Six cold channels of one client on a 16-buffer quota, whose jobs queue
        for the engine behind each other
+   * - ``generation_control``
+     - The stream and channel of the generation wrap tests without a
+       restart. The burst of window 0 is found, verified and handed off, and
+       window 2 opens in pull-in. The acquisition registers, ``STATUS`` and
+       ``BUF_IN_USE`` are read after the report.
    * - ``handoff_behind_engine_job``
      - A hand-off whose job waited for the engine behind another job of its
        client. In the default build it is still formed before its due time,
