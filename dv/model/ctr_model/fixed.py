@@ -1,5 +1,6 @@
 # Bit-exact model of the record path
 
+import copy
 from dataclasses import dataclass, field, replace
 import heapq
 
@@ -87,6 +88,7 @@ class SlotStream:
         self.inputs = inputs
         self.parts = []
         self.outputs = DecOutputs.empty()
+        self.saved = None
 
     def advance(self, until):
         until = min(until, len(self.inputs[0]))
@@ -103,6 +105,21 @@ class SlotStream:
         if wrap(update.epoch - self.slot.time, 48) < 0:
             raise CaseHazard(f"model ran slot {self.index} past update epoch {update.epoch}")
         self.slot.update(update)
+        self.saved = (copy.deepcopy(self.slot), len(self.collect()))
+
+    def rewind(self, time):
+        """Run the slot again from its last update to time, dropping the outputs after it.
+
+        The model runs a slot ahead to the close of its window. After an abort the channel can be
+        enabled again, and its next update must then find the slot at the abort.
+        """
+        if self.saved is None or self.slot.time <= time:
+            return
+        slot, count = self.saved
+        outputs = self.collect()
+        self.slot = copy.deepcopy(slot)
+        self.outputs = DecOutputs(*[getattr(outputs, name)[:count] for name in DecOutputs.__dataclass_fields__])
+        self.advance(time)
 
     def last_output_before(self, time):
         """sample_time of the latest output whose delivery precedes processing of sample time."""
@@ -220,6 +237,7 @@ class ChipModel:
         self.held = {}
         self.snapshots = {}
         self.last_close = [None] * NUM_CHANNELS
+        self.generation_times = [None] * NUM_CHANNELS
 
     # Register writes
 
@@ -258,7 +276,7 @@ class ChipModel:
                 raise ValueError(f"model does not predict channel register {offset & 0x3F:#x}")
             self._check_quiet(time, channel)
             chan = self.bank.channels[channel]
-            value = (chan.lock if chan.running else LOCK_ACQUIRING) | chan.generation << 4 \
+            value = (chan.lock if chan.running else LOCK_ACQUIRING) | (chan.generation & 0xF) << 4 \
                 | int(chan.outstanding) << 8 | int(self.pending[channel]) << 9
             return value, 0x3F3
         report = None
@@ -275,7 +293,7 @@ class ChipModel:
                 return 0, 0xFFFFFFFF
             valid = 0 if report.read else 1
             report.read = True
-            value = valid | int(report.found) << 1 | report.channel << 2 | report.generation << 8 \
+            value = valid | int(report.found) << 1 | report.channel << 2 | (report.generation & 0xF) << 8 \
                 | min(len(report.peaks), 8) << 12 | report.cn0 << 16
             return value, 0xFFFFFFFF
         if offset == regs.ACQ_HANDOFF_SEQ:
@@ -419,6 +437,7 @@ class ChipModel:
         cfg = self.active[channel]
         now = (time - 1) & TIME_MASK
         plan = self.bank.enable(channel, cfg, self.management.owners[channel], self.ctrl[channel] & 2, now)
+        self.generation_times[channel] = time
         self._unsettled_records()
 
         # The bank takes the enable in the gap before sample time, and the window leaves the datapath
@@ -428,6 +447,7 @@ class ChipModel:
 
     def _stop_channel(self, time, channel):
         outstanding = self.bank.disable(channel)
+        self.generation_times[channel] = time
         window = self.windows.get(channel)
         if not outstanding or window is None:
             return
@@ -439,6 +459,7 @@ class ChipModel:
         if close_time is None or close_time + DELIVERY_DELAY >= time:
             window.close_time = None
             self._abort(time, channel, window)
+            self.slots[channel].rewind(time)
 
     def _abort(self, time, channel, window):
         """Close the armed window at the abort with the lane's latest delivered output as close time."""
@@ -821,13 +842,22 @@ class ChipModel:
         if ahead:
             begin = (max(begin[0], ahead[-1].report[0]), max(begin[1], ahead[-1].report[1]))
 
+        # A result whose channel has moved on when it is taken is reported without a check. A generation
+        # change inside the result's timing could fall on either side of it.
+        changed = self.generation_times[job.channel]
+        valid = (job.valid[0] // CYCLES_PER_SAMPLE - 1, job.valid[1] // CYCLES_PER_SAMPLE + 1)
+        if changed is not None and valid[0] <= changed <= valid[1]:
+            raise CaseHazard(f"generation of channel {job.channel} changes at {changed}, while its job's result "
+                             f"is taken")
+        peaks = [] if self._moved_on(job) else job.peaks[:job.verify]
+
         # Verify peaks in strength order
         close = job.last_close
         cfg = self.active[job.channel]
         guard = guard_rows(close.cfg.decim)
         found = None
         checks = 0
-        for peak in job.peaks[:job.verify]:
+        for peak in peaks:
             checks += 1
             result = correlate(close.samples_i, close.samples_q, close.first_time, close.cfg.preamble,
                                close.cfg.preamble_len, close.cfg.decim, 64, first_row=verify_row(guard, peak.row),
@@ -900,6 +930,8 @@ class ChipModel:
                     raise CaseHazard(f"hand-off of channel {job.channel} is formed between samples {early} and "
                                      f"{late}, so its window depends on timing: {outcomes}")
             seq = self.bank.handoff(job.channel, job.generation, early, result.toa, freq, rate, cfg)
+            if seq is not None:
+                self.generation_times[job.channel] = formed
             if forced is not None and chan.pending_handoff is not None:
                 self._force_handoff(job.channel, forced, result.toa, freq, rate, cfg)
                 seq = forced
@@ -990,7 +1022,10 @@ class ChipModel:
             self.active[channel] = replace(self.shadow[channel])
             self.pending[channel] = False
         cfg = self.active[channel]
+        generation = self.bank.channels[channel].generation
         record, plan = self.bank.process(result, close, cfg, self.management.owners[channel], pending)
+        if self.bank.channels[channel].generation != generation:
+            self.generation_times[channel] = close.close_time + 1
         record.emit_time = close.close_time
         record.nco_freq = close.nco_freq
         self.last_close[channel] = close.close_time

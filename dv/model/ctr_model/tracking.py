@@ -131,6 +131,8 @@ class Channel:
     misses: int = 0
     hits: int = 0
     lock: int = LOCK_ACQUIRING
+    # Every change is counted, so work of a generation that came round again stays old. The ports and
+    # registers carry the low four bits.
     generation: int = 0
     win_handoff: bool = False
     win_retuned: bool = False
@@ -210,7 +212,7 @@ class TrackingBank:
         chan = self.channels[channel]
         chan.running = True
         chan.outstanding = True
-        chan.generation = (chan.generation + 1) & 0xF
+        chan.generation += 1
         chan.seq = 0
         chan.misses = 0
         chan.hits = 0
@@ -231,7 +233,7 @@ class TrackingBank:
     def disable(self, channel):
         chan = self.channels[channel]
         chan.running = False
-        chan.generation = (chan.generation + 1) & 0xF
+        chan.generation += 1
         chan.lock = LOCK_ACQUIRING
         chan.pending_handoff = None
         return chan.outstanding
@@ -317,7 +319,7 @@ class TrackingBank:
                 state = Prediction(T=state.T, F=wrap(cfg.centre_freq << 16, 48), W=cfg.centre_rate, J=0)
                 chan.pending_handoff = None
         if generation_change:
-            chan.generation = (chan.generation + 1) & 0xF
+            chan.generation += 1
 
         # Next window
         epoch = (close.close_time + UPDATE_EPOCH) & TIME_MASK
@@ -357,7 +359,7 @@ class TrackingBank:
                 count += 1
             if later and time_reached(start, limit):
                 chan.pending_handoff = PendingHandoff(state.T, state.F, state.W, count)
-                chan.generation = (chan.generation + 1) & 0xF
+                chan.generation += 1
                 return count
         return None
 
