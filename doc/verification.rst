@@ -47,6 +47,9 @@ Testbench
    * - (tasks)
      - ``dv/tb/ctr_corner_tests.sv``
      - Sample time wrap and offer queue tests, included in ``ctr_tb``
+   * - (tasks)
+     - ``dv/tb/ctr_generation_tests.sv``
+     - Generation wrap tests on a case's stream, included in ``ctr_tb``
    * - ``ctr_tb_pkg``
      - ``dv/tb/ctr_tb_pkg.sv``
      - Register map and record helpers
@@ -93,6 +96,10 @@ a build compiles to the same image, which the runner builds once.
    * - ``+CASE=DIR``
      - Plays the case in ``DIR`` (``samples.hex``, ``script.txt``,
        ``expected.txt``)
+   * - ``+STREAM=DIR``
+     - Gives a directed test the samples of the case in ``DIR`` and the
+       script lines before sample 64, which set up and enable the case's
+       channel. The test does the rest and ignores ``expected.txt``.
    * - ``+PERIOD=N``
      - Burst period of the directed tests in input samples, 32,768 (``PERIOD_MIN``)
        by default
@@ -443,6 +450,64 @@ NCO update arrives in or after the cycle of the frame of its epoch sample.
 At the end of the run it prints the number of updates, the late ones and the
 least lead of an update over the latest frame, in samples. The probes name no
 other signal of the design.
+
+Generation wrap tests
+~~~~~~~~~~~~~~~~~~~~~
+
+A channel's generation is 4 bits wide, so sixteen changes bring it back to
+the value that an old job of the channel carries, and the job must still be
+discarded. These tests restart a channel eight times, which changes its
+generation sixteen times, while its job runs or waits, and check the outcome
+through the registers, the records and the probes. Each restart writes
+``CTRL`` = 0, reads ``STATUS`` every 16 cycles until busy is 0, waits for
+the aborted window's record on the bus, writes ``CTRL`` = 1 and waits 200
+cycles, after which ``STATUS`` must show the generation two steps on. Eight
+restarts take about 8,000 to 8,500 cycles.
+
+The tests play the stream of the case ``generation_control`` (``+STREAM``),
+whose script sets up and enables channel 9 of client 1 cold: R = 64, 10
+offsets, one-burst jobs of one hypothesis, two peaks verified and a lock
+threshold of 25 dB-Hz. The stream holds one strong burst, in window 0.
+Played as a case, that burst is found, handed off and pulled in on window 2,
+so the tests below restart a channel whose job would otherwise succeed. A
+test fails when its own timing does not hold, that is when the job leaves
+the engine, or leaves its place behind another job, before the eighth
+restart.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Test
+     - What it shows
+     - Corner case or rule
+   * - ``generation_running``
+     - Channel 9 is restarted as soon as the job of window 0 enters the
+       engine (36,096 cycles, 17,408 in the reduced build). The result must
+       be reported within 1,419 cycles of the engine result, the time of the
+       shortest verification job, with ``ACQ_STATUS`` valid, not found,
+       channel 9, the job's generation, the engine's peak count and C/N0 0,
+       and with ``ACQ_HANDOFF_SEQ`` 0 and ``BUF_IN_USE`` 0. No hand-off
+       reaches the tracking bank, ``OFFER_SKIPS`` stays 0 and no further
+       result comes. The stream runs to the record of window 2 of the last
+       start, and every record of the channel is acquiring and without the
+       hand-off flag, with nine starts.
+     - A running job of an old generation is reported not found without
+       verification
+   * - ``generation_queued``
+     - Channels 5 to 8 of client 1 copy channel 9's settings with a
+       ``START`` 4 to 1 rows earlier and no verification, so their jobs
+       queue ahead of channel 9's. The engine loads the next job while it
+       runs one, so channel 9's job stays behind the head of the queue
+       until channel 6's job ends. The restarts begin once every snapshot
+       has closed by the scheduler's bound, (336 + *G*) × *R* samples after
+       its window's start and 300 samples for the close to arrive. Channel
+       9's job must never reach the engine and never be reported, and
+       ``BUF_IN_USE`` must read 0 after channel 8's report. Channels 5 to 8
+       report once each, not found. The hand-off, status, offer and record
+       checks are those of ``generation_running``.
+     - A queued job of an old generation behind the head of its queue is
+       discarded without engine time
 
 Load run
 --------

@@ -481,6 +481,8 @@ module ctr_tb
     end
   endtask
 
+  `include "ctr_generation_tests.sv"
+
   // Select and run a test
   initial begin
     string test_name;

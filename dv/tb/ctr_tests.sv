@@ -1129,6 +1129,8 @@ endtask
 // Test names
 task automatic run_test(input string name);
   case (name)
+    "generation_running": test_generation_running();
+    "generation_queued": test_generation_queued();
     "regs_reset": test_regs_reset();
     "regs_access": test_regs_access();
     "quota_owner": test_quota_owner();
