@@ -40,7 +40,8 @@ Ports
      - Configuration epoch of a channel, one cycle per correlator result
    * - ``chan_busy_o``
      - out
-     - The channel has a window outstanding or an enable in progress
+     - The bank has taken the channel's enable and the record of its last
+       outstanding window has not yet left (``outstanding`` below)
    * - ``chan_lock_o``, ``chan_generation_o``
      - out
      - Lock state and generation of every channel
@@ -71,6 +72,9 @@ Ports
    * - ``lock_lost_valid_o``, ``lock_lost_channel_o``
      - out
      - Loss of lock of a channel, one cycle
+   * - ``record_queue_empty_i``
+     - in
+     - The DMA's record queue of each client is empty, one bit per client
 
 Notation
 --------
@@ -105,7 +109,9 @@ The constants are:
    * - ``HANDOFF_PASSES``
      - 64
    * - ``LEAD_STEP``
-     - 5 input samples
+     - 12,328 input samples
+   * - ``HOLD_MAX``
+     - 2,701 held passes
    * - ``OFFER_MARGIN``
      - 32 input samples
    * - *K*
@@ -172,10 +178,14 @@ Each channel has an entry in a 24-entry state RAM and a few flops.
    * - ``lock``, ``generation``
      - 2 and 4 (flops)
      - Lock state and generation, visible on ``chan_lock_o`` and
-       ``chan_generation_o``
+       ``chan_generation_o``. Those of a start show once the start has left
+       the datapath
    * - ``outstanding``
      - 1 (flop)
-     - The channel has a window outstanding, visible on ``chan_busy_o``
+     - Set when the bank takes the enable, held through the start's windows
+       that cannot settle and while a window is outstanding, and cleared
+       with the record of the last outstanding window after a stop. Visible
+       on ``chan_busy_o``
 
 A channel that is not running shows lock state ``LOCK_ACQUIRING``.
 
@@ -531,7 +541,7 @@ the window and its NCO update are:
 .. code-block:: text
 
    E      = close.close_time + EPOCH + LEAD_STEP * p   update epoch after a result
-   start  = ((T' + 32) >> 6) - h * R                  mod 2^48
+   start  = ((T' + 32) >> 6) - h * R                        mod 2^48
    Tn     = T' >> 6
    fE     = wrap48(F' - ((W' * sat32(s48(Tn - E))) >> 16))
    fS     = wrap48(F' - ((W' * sat32(s48(Tn - start))) >> 16))
@@ -564,17 +574,26 @@ settle"). The state is then propagated by
 one more period (*s* = *P*) and the test is repeated for the following
 window, with its own *G*. If a hand-off is still pending and ``seq_h``
 equals the sequence number of that following window, the hand-off is taken
-there instead, as above. *E* moves by ``LEAD_STEP`` for each window that
-could not settle, after a result as after a start (see "Enable and
-disable"), because the datapath takes 73 cycles to test each further window,
-less than the 80 cycles by which the epoch moves.
+there instead, as above. *E* moves by ``LEAD_STEP`` for every further window
+that is tested, after a result as after a start (see "Enable and disable"),
+and not for passes that are held (see "Windows that cannot settle"). A pass
+takes 73 cycles, and a window is tested after at most ``HOLD_MAX`` held
+passes, so a tested window takes at most 2,702 × 73 = 197,246 cycles, less
+than the 197,248 cycles by which the epoch moves. The epochs, and with them
+the windows that are opened and the records, therefore do not depend on the
+bus, except where a stop ends a catch-up. ``LEAD_STEP`` matters only from the
+second tested window of a catch-up (*p* ≥ 1), so a channel whose windows are
+spaced as the scheduler's waiting bound asks is not affected by it.
 
 After ``MAX_PASSES`` windows that cannot settle, the next window is opened
 where it is, even if it fails the test as well. It then carries
 ``win_unsettled``, so its result is read as unsettled and its record is never
-reported as measured. This happens only when a start names a ``START`` more
-than 255 periods in the past, and again after the result of such a window
-while its grid is still more than 255 periods behind.
+reported as measured. This happens only when a start names a ``START`` so
+far in the past that its grid is still behind after 255 periods, with the
+epoch then 255 ``LEAD_STEP`` = 3,143,640 samples further on, and again after
+the result of such a window while its grid is still that far behind. At
+``PERIOD_MIN`` that is about 159 periods, and at longer periods close to 255.
+Held passes do not count toward ``MAX_PASSES``.
 
 Because an offered window passes the test on its snapshot start, the
 snapshot's own update epoch, 20 *R* before the snapshot start, is at least
@@ -627,14 +646,15 @@ threshold.
        shows first in the record of the window it opens.
    * - ``miss_reason``
      - ``MISS_NONE`` if *m*. Otherwise by ``status``: ``CORR_OK`` gives
-       ``MISS_LOW_CN0`` (``MISS_ACQUIRING`` while acquiring), ``CORR_EDGE``
+       ``MISS_LOW_CN0`` (``MISS_ACQUIRING`` when the channel was acquiring
+       before this result), ``CORR_EDGE``
        ``MISS_EDGE``, ``CORR_EMPTY`` ``MISS_ACQUIRING``, ``CORR_UNSETTLED``
        ``MISS_NOT_SETTLED``, and ``CORR_ABORTED`` or any other value
        ``MISS_ABORTED``
    * - ``doppler``
      - sat32((*x* ``C_DOPPLER`` + 2\ :sup:`23`) >> 24) in mHz, with *x* =
-       ``nco.freq`` + ``resid_freq`` if *m*, else *F* >> 16 before the
-       update (``nco.freq`` for a channel that is not running)
+       ``nco.freq`` + ``resid_freq`` if *m*, otherwise *F* >> 16 before the
+       update, or ``nco.freq`` for a channel that is not running
    * - ``doppler_rate``
      - (*W* ``C_RATE`` + 2\ :sup:`31`) >> 32 in mHz/s, with *W* after the
        measurement correction (0 for a channel that is not running)
@@ -695,6 +715,30 @@ start).
 Such a window changes neither ``misses`` nor ``hits``, because the channel
 did not try to measure it. The flags of a hand-off or a new configuration go
 to the window that is opened.
+
+The bank tests a further window of channel *c* only while
+``record_queue_empty_i[chan_owner_i[c]]`` is high in the cycle in which the
+previous pass leaves the datapath, 47 cycles after that pass's record, or
+once ``HOLD_MAX`` passes have been held for that window. Otherwise the next
+pass is held: it tests no window, writes no record and changes no channel
+state, and the channel passes through the datapath again 73 cycles later.
+The first pass of a result or a start is never held, and neither is a pass
+of a hand-off search. The holds of a window end 47 + 73 × 2,701 = 197,220
+cycles after the record, later than a record with 23 others ahead of it in
+its client's queue can wait under the bus bound (see "Rings and the DMA" in
+the interface chapter). A channel therefore has at most one of these
+records in its client's record queue at a time, and the pace of a channel
+depends only on its own client's ring. A window whose holds run out is
+tested anyway. Under the bus bound that happens only when records of other
+channels entered the queue after the channel's own record, which has then
+left.
+
+When a stop of the channel is pending in the cycle in which a pass would be
+held, the pass is not held. It writes the record of the window that the last
+tested pass found unsettled, tests no further window and ends the catch-up.
+The channel is left with no window outstanding, and the stop is then taken
+without an abort. That record does not wait for the queue to empty, which
+happens to at most one record of each channel.
 
 The NCO latch of a window refers to input sample ``nco.sample_time``, the
 sample that completed the window's first decimated output, and not to the
@@ -778,7 +822,8 @@ changes, ``seq`` is 0, ``misses`` and ``hits`` are 0, and the state is *T* = 64
 ``chan_cfg.start``, *F* = ``centre_freq`` × 2\ :sup:`16`, *W* =
 ``centre_rate``, *J* = 0. With ``warm`` = 0 the lock state is
 ``LOCK_ACQUIRING``, and with ``warm`` = 1 it is ``LOCK_PULL_IN``, so an almanac
-prediction is tracked at once. The first window is built as in "Next window"
+prediction is tracked at once. A start takes enable and warm from the cycle in
+which the bank takes the enable, and a later CTRL write does not change it. The first window is built as in "Next window"
 with *s* = 0, where ``now_i`` is sampled when the bank takes the enable. Its
 sequence number is 0. The update epoch of window *p* of the start, counted
 from 0 over the windows that cannot settle, is
@@ -818,7 +863,10 @@ one stop, with its abort and generation change, and then a new start after
 the aborted window's record. A pending stop waits for the channel's input in
 the datapath, for at most one result and two hand-offs of the channel that
 reach the head of their streams first, and for the inputs of the other
-channels ahead of it in the order below. It leaves the datapath within
+channels ahead of it in the order below. No pass is held while a stop is
+pending, and a pass that would be held ends the channel's catch-up instead
+(see "Windows that cannot settle"), so holds do not lengthen this wait. The
+stop leaves the datapath within
 (``MAX_PASSES`` + 2 ``HANDOFF_PASSES`` + 2)(73 + 24) = 37,345 cycles of the
 first low cycle, and an assertion in the bank checks this bound.
 
@@ -827,8 +875,8 @@ Order of inputs
 
 The datapath takes at most one input per cycle, in this priority:
 
-#. a state still being propagated (windows that cannot settle, hand-off
-   search),
+#. a state still being propagated (windows that cannot settle, held passes,
+   hand-off search),
 #. the correlator result at the head of its stream,
 #. the hand-off,
 #. a stop, lowest channel first,
@@ -836,8 +884,11 @@ The datapath takes at most one input per cycle, in this priority:
 
 An input is taken only if no other input of its channel is in the datapath,
 so two updates of one channel never overlap. A held result or hand-off stalls
-its stream until the channel's earlier input has left. The chosen input is
-registered before the channel state is read. The datapath accepts an input in
+its stream until the channel's earlier input has left. A catch-up with held
+passes keeps its channel in the datapath for up to
+(``MAX_PASSES`` + 1)(``HOLD_MAX`` + 1) × 73 = 50,494,976 cycles, so a hand-off
+of that channel can wait that long at the head of its stream. The chosen
+input is registered before the channel state is read. The datapath accepts an input in
 every cycle, so its initiation interval is one cycle, and its latency is
 fixed:
 
@@ -851,10 +902,11 @@ fixed:
      - 1
    * - Record and loss-of-lock pulse
      - 26
-   * - Record of the *p*-th window after the input that cannot settle
-     - 26 + 73 *p*
+   * - Record of the *p*-th window after the input that cannot settle, with
+       *q* passes held before it (at most ``HOLD_MAX`` for each window)
+     - 26 + 73 (*p* + *q*)
    * - Window (queued), NCO update, acquisition window, ack, abort
-     - 74, plus 73 for each further propagation
+     - 74, plus 73 for each further pass
 
 The records of one channel leave in window order, with contiguous
 sequence numbers from 0 at the enable. Records of different channels can
@@ -904,9 +956,12 @@ correlator and hand-off searches are in place.
      - 51,270
 
 So the update of the first window of a loop leaves at least 14,266 cycles
-before its epoch. Each window that cannot settle adds 73 cycles and moves *E*
-by ``LEAD_STEP`` samples (80 cycles), so the margin only grows with the
-number of windows tested. The terms are bounded as follows.
+before its epoch. Each further tested window, with the passes held before
+it, adds at most (``HOLD_MAX`` + 1) × 73 = 197,246 cycles and moves *E* by
+``LEAD_STEP`` samples (197,248 cycles), so the margin grows by at least
+2 cycles for every tested window. A record queue that drains slowly
+therefore delays the window that is opened, but never makes its update
+late. The terms are bounded as follows.
 
 * A close waits until both lanes are past its ``close_time``. Every slot
   completes an output within 256 samples of its last one, and the output

@@ -5,7 +5,8 @@ EPOCH = 4096
 LEAD = 64
 MAX_PASSES = 255
 HANDOFF_PASSES = 64
-LEAD_STEP = 5
+LEAD_STEP = 12_328
+HOLD_MAX = 2_701
 OFFER_MARGIN = 32
 C_DOPPLER = 109_863_281
 C_RATE = 184_172_677
@@ -170,6 +171,8 @@ class Bank:
 
     def __init__(self, carrier_phase=True):
         self.carrier_phase = carrier_phase
+        self.hold = 0
+        self.stop_records = None
         self.reset()
 
     def reset(self):
@@ -180,6 +183,8 @@ class Bank:
         self.k = carrier_const(fc)
 
     # Next window of a running channel, from a propagation input
+    # hold is the number of passes held after each pass that emits a record, as the
+    # testbench's record queue gives it for one channel of the client in catch-up
     def _next_window(self, c, cfg, toa, freq, rate, jerk, step, first_epoch, lock_final,
                      generation, seq, pending_after, misses):
         out = []
@@ -204,6 +209,15 @@ class Bank:
             if reached or passes == MAX_PASSES:
                 break
             out.append(("rec", 0, unsettled_record(c, cfg, t2, f2, w2, seq, lock_final, misses)))
+
+            # A stop that meets a held pass lets it write this record, then ends the
+            # catch-up with no window outstanding
+            records = sum(1 for item in out if item[0] == "rec")
+            if self.hold and self.stop_records is not None and records == self.stop_records:
+                self.stop_records = None
+                ch.outstanding = False
+                self.late_handoff = False
+                return out, None
             seq = mask(seq + 1, 32)
             toa, freq, rate, jerk = t2, f2, w2, j2
             step = cfg.period
