@@ -134,7 +134,7 @@ def test_refill_check_needs_the_most_passes_and_the_mark():
     with pytest.raises(CaseCheckFailed, match="cannot settle"):
         run_case(case, log=lambda *args: None)
     case = load_case("refill_after_enable")
-    case["expect"][1]["marked"] = False
+    case["expect"][2]["marked"] = False
     with pytest.raises(CaseCheckFailed, match="marked"):
         run_case(case, log=lambda *args: None)
 
@@ -144,11 +144,11 @@ def test_catch_up_check_needs_the_moved_epoch(monkeypatch):
     from ctr_model.cases import CaseCheckFailed
     from ctr_model import tracking
     case = load_case("catch_up_after_result")
-    case["expect"][1]["passes"] = 50
+    case["expect"][1]["passes"] = 3
     with pytest.raises(CaseCheckFailed, match="cannot settle"):
         run_case(case, log=lambda *args: None)
 
-    # With the epoch left where the first window put it, channel 4 opens window 306
+    # With the epoch left where the first window put it, channel 4 opens window 258
     monkeypatch.setattr(tracking, "LEAD_STEP", 0)
     case = load_case("catch_up_after_result")
     case["expect"] = case["expect"][1:2]

@@ -367,19 +367,19 @@ def test_result_epoch_moves_with_each_window_that_cannot_settle():
 
 
 def test_epoch_step_covers_the_held_passes():
-    print("tracking: the epoch moves 516 samples per tested window, more than 112 held passes take")
+    print("tracking: the epoch moves 12,328 samples per tested window, more than 2,701 held passes take")
     from ctr_model.tracking import HOLD_MAX, LEAD, LEAD_STEP, TrackingBank
-    assert (LEAD_STEP, HOLD_MAX) == (516, 112)
+    assert (LEAD_STEP, HOLD_MAX) == (12_328, 2_701)
     now, period, decim, half = 5000, 32768, 64, 8
 
-    # Window 1 starts settle(R) after the epoch moved once, at 5,000 + 64 + 516 + 1,280
-    start = now + 64 + 516 + 1280 + half * decim - period
+    # Window 1 starts settle(R) after the epoch moved once, at 5,000 + 64 + 12,328 + 1,280
+    start = now + 64 + 12_328 + 1280 + half * decim - period
     bank = TrackingBank()
     plan = bank.enable(0, ChannelConfig(decim=decim, offsets=16, period=period, start=start), 0, True, now)
-    assert (plan.seq, plan.epoch, plan.start) == (1, 5580, 6860)
+    assert (plan.seq, plan.epoch, plan.start) == (1, 17_392, 18_672)
     bank = TrackingBank()
     plan = bank.enable(0, ChannelConfig(decim=decim, offsets=16, period=period, start=start - 1), 0, True, now)
-    assert (plan.seq, plan.epoch) == (2, 6096)
+    assert (plan.seq, plan.epoch) == (2, 29_720)
 
     # With every window held HOLD_MAX times, the update still leaves 58 samples before its epoch
     for tested in (1, 2, 100, 255):
@@ -527,7 +527,7 @@ def test_cold_start_beyond_the_limit_is_searched_at_the_limit():
         cfg = ChannelConfig(decim=64, offsets=16, period=100_000, start=100_000, centre_freq=sign * beyond,
                             centre_rate=sign * hz_per_s_to_rate_word(400))
         bank = TrackingBank()
-        window = bank.enable(0, cfg, 1, False, 370_000)
+        window = bank.enable(0, cfg, 1, False, 340_000)
         assert window.seq == 3 and len(bank.unsettled) == 3
         for record in bank.unsettled:
             assert record.miss_reason == MISS_ACQUIRING
