@@ -468,11 +468,13 @@ the same input sample.
    * - ``start_warm_latch``
      - Channel 3 of client 1 is started with ``START`` five periods before
        the sample count by ``CTRL`` = 3 and, as the next APB access,
-       ``CTRL`` = 0. Windows 0 to 5 must yield miss records in pull-in with
-       miss reason 5, on the period grid, and window 6 an aborted record.
-       Channel 4 is then started by ``CTRL`` = 1 followed at once by
-       ``CTRL`` = 3, which must be a cold start: ``STATUS`` shows lock state
-       0 and windows 0 to 5 yield acquiring records with miss reason 1.
+       ``CTRL`` = 0. The windows that start before their epoch plus
+       settle(*R*), windows 0 to 8 with the epoch moving by ``LEAD_STEP``,
+       must yield miss records in pull-in with miss reason 5, on the period
+       grid, and window 9 an aborted record. Channel 4 is then started by
+       ``CTRL`` = 1 followed at once by ``CTRL`` = 3, which must be a cold
+       start: ``STATUS`` shows lock state 0 and windows 0 to 8 yield
+       acquiring records with miss reason 1.
      - A start takes enable and warm from one cycle
 
 Every top-level test compiles ``dv/tb/ctr_probe.f``, which binds four
@@ -897,23 +899,24 @@ records differ between builds.
        testbench compares the acquisition registers and ``OFFER_SKIPS`` of
        the two acquiring clients.
    * - ``refill_after_enable``
-     - Three warm starts whose ``START`` lies 255 periods before their
-       window 255, so 255 windows cannot settle. The first channel's window
-       255 starts exactly settle(*R*) after its moved update epoch and is
-       measured. The second channel's window starts one sample earlier, and
-       the third's settle(*R*) after the unmoved epoch, where its slot would
-       lack most of its refill. Both are opened after ``MAX_PASSES`` and
-       marked, and their records are misses with ``MISS_NOT_SETTLED``. The
-       preparation fails unless the counts, the update time and the marks
-       are as stated.
+     - Three warm starts. The first channel's window 3 starts exactly
+       settle(*R*) after its update epoch, moved by ``LEAD_STEP`` for each
+       of the 3 windows before it that cannot settle, and is measured. The
+       second channel's window 3 starts one sample earlier, so window 4 is
+       opened and measured. The third channel's ``START`` lies 255 periods
+       before its window 255, which starts settle(*R*) after the unmoved
+       epoch, where its slot would lack most of its refill. It is opened
+       after ``MAX_PASSES`` windows that cannot settle and marked, and its
+       record is a miss with ``MISS_NOT_SETTLED``. The preparation fails
+       unless the counts, the update time and the marks are as stated.
    * - ``catch_up_after_result``
      - Three warm starts more than 255 periods back, whose window 255 is
        opened marked with its start already past. Its result finds the grid
-       50 periods behind. The first channel's window 306 starts exactly
-       settle(*R*) after the update epoch moved by 50 × ``LEAD_STEP`` and is
+       3 periods behind. The first channel's window 259 starts exactly
+       settle(*R*) after the update epoch moved by 3 × ``LEAD_STEP`` and is
        measured. The second channel's window starts one sample earlier, so
-       window 307 is opened, where an epoch left unmoved after the result
-       would have opened window 306. The third channel's grid is 205
+       window 260 is opened, where an epoch left unmoved after the result
+       would have opened window 258. The third channel's grid is 252
        periods further back, so its 255 windows after the result cannot
        settle and window 511 is opened marked, and its record is a miss
        although the window holds a burst. The preparation fails unless the

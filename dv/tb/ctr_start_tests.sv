@@ -2,9 +2,10 @@
 
 // Tracking bank constants of the start rules
 localparam longint unsigned TRACK_LEAD = 64;
-localparam longint unsigned TRACK_LEAD_STEP = 516;
+localparam longint unsigned TRACK_LEAD_STEP = 12_328;
 localparam longint unsigned TRACK_MAX_PASSES = 255;
 localparam longint unsigned START_UPDATE_MARGIN = 58;
+localparam longint unsigned TRACK_OFFER_MARGIN = 32;
 
 // The bank's present time is the last accepted sample, one less than the sample count
 localparam longint unsigned COUNT_TO_NOW = 1;
@@ -62,14 +63,19 @@ function automatic longint unsigned start_window(input longint unsigned start,
       TIME_MODULUS;
 endfunction
 
-// Windows of a warm start at a sample time that cannot settle, each tested at its own epoch
+// Windows of a start at a sample time that cannot settle, each tested at its own epoch. A cold
+// start offers its windows, which are tested on the snapshot start with OFFER_MARGIN.
 function automatic int unsigned unsettled_windows(input longint unsigned start,
                                                   input longint unsigned burst_period,
                                                   input int unsigned offsets,
-                                                  input longint unsigned taken);
+                                                  input longint unsigned taken,
+                                                  input bit warm = 1'b1);
   longint unsigned settled_from;
+  longint unsigned snapshot_lead;
+  snapshot_lead = warm ? 0 : longint'(guard_rows(TEST_DECIM)) * TEST_DECIM + TRACK_OFFER_MARGIN;
   for (longint unsigned k = 0; k <= TRACK_MAX_PASSES; k++) begin
-    settled_from = time_sum(taken, TRACK_LEAD + TRACK_LEAD_STEP * k + 20 * TEST_DECIM);
+    settled_from = time_sum(taken, TRACK_LEAD + TRACK_LEAD_STEP * k + 20 * TEST_DECIM +
+                                       snapshot_lead);
     if (signed_time(start_window(start, k, burst_period, offsets) - settled_from) >= 0) begin
       return int'(k);
     end
@@ -341,19 +347,28 @@ endtask
 
 // Start and stop with CTRL written back to back
 task automatic latch_start(input int unsigned channel, input apb_data_t first,
-                           input apb_data_t second, output longint unsigned start);
+                           input apb_data_t second, output longint unsigned start,
+                           output int unsigned unsettled);
   longint unsigned count_before;
   setup_start_channel(channel, LATCH_CLIENT, DEFAULT_PERIOD, TEST_OFFSETS);
   write_start_behind(channel, LATCH_CLIENT, DEFAULT_PERIOD, LATCH_PERIODS_BACK, 0, start,
                      count_before);
-  note($sformatf("CTRL = %0d, then CTRL = %0d as the next access", first, second));
+
+  // The windows up to the present cannot settle, and the moved epoch adds a few more
+  unsettled = unsettled_windows(start, DEFAULT_PERIOD, TEST_OFFSETS, count_before - COUNT_TO_NOW,
+                                first[1]);
+  check(unsettled == unsettled_windows(start, DEFAULT_PERIOD, TEST_OFFSETS, count_before,
+                                       first[1]) && unsettled > LATCH_PERIODS_BACK, $sformatf(
+        "the stimulus must fix the windows that cannot settle, %0d", unsettled));
+  note($sformatf("CTRL = %0d, then CTRL = %0d as the next access, windows 0 to %0d cannot settle",
+                 first, second, unsettled - 1));
   u_apb.write(chan_addr(LATCH_CLIENT, channel, CHAN_CTRL), first);
   u_apb.write(chan_addr(LATCH_CLIENT, channel, CHAN_CTRL), second);
 endtask
 
-// Check the records of a start whose window LATCH_PERIODS_BACK + 1 was aborted
+// Check the records of a start whose first opened window was aborted
 task automatic check_latch_records(input int unsigned channel, input longint unsigned start,
-                                   input lock_state_e lock);
+                                   input lock_state_e lock, input int unsigned unsettled);
   record_t record;
   int unsigned count;
   int unsigned missing;
@@ -361,9 +376,9 @@ task automatic check_latch_records(input int unsigned channel, input longint uns
   miss_reason_e reason;
   reason = (lock == LOCK_ACQUIRING) ? MISS_ACQUIRING : MISS_NOT_SETTLED;
   check_unsettled_records(LATCH_CLIENT, channel, start, DEFAULT_PERIOD, lock, count, missing);
-  check(count == LATCH_PERIODS_BACK + 1 && missing == 0, $sformatf(
+  check(count == unsettled && missing == 0, $sformatf(
         "channel %0d: %0d records of lock state %0d and its miss reason, windows 0 to %0d expected",
-        channel, count, lock, LATCH_PERIODS_BACK));
+        channel, count, lock, unsettled - 1));
   aborted = 0;
   for (int k = 0; k < u_scoreboard.records[LATCH_CLIENT].size(); k++) begin
     record = unpack_record(u_scoreboard.records[LATCH_CLIENT][k]);
@@ -377,7 +392,7 @@ task automatic check_latch_records(input int unsigned channel, input longint uns
     end
     if (record.miss_reason == MISS_ABORTED) begin
       aborted++;
-      check(record.seq == LATCH_PERIODS_BACK + 1 && record.lock_state == LOCK_ACQUIRING,
+      check(record.seq == unsettled && record.lock_state == LOCK_ACQUIRING,
             $sformatf(
             "channel %0d aborted record seq %0d lock %0d", channel, record.seq, record.lock_state));
     end
@@ -389,6 +404,7 @@ endtask
 task automatic test_start_warm_latch();
   longint unsigned start;
   int unsigned seen;
+  int unsigned unsettled;
   int unsigned first_update;
   bit opened;
   apb_data_t head;
@@ -400,15 +416,15 @@ task automatic test_start_warm_latch();
   wait_for_sample(64);
 
   note("warm start stopped by the next access");
-  latch_start(LATCH_WARM_CHANNEL, 32'h3, 32'h0, start);
+  latch_start(LATCH_WARM_CHANNEL, 32'h3, 32'h0, start, unsettled);
   wait_channel_idle(LATCH_CLIENT, LATCH_WARM_CHANNEL, LATCH_IDLE_LIMIT);
   wait_ring_quiet(LATCH_CLIENT);
-  check_latch_records(LATCH_WARM_CHANNEL, start, LOCK_PULL_IN);
+  check_latch_records(LATCH_WARM_CHANNEL, start, LOCK_PULL_IN, unsettled);
 
   note("cold start made warm by the next access");
   seen = u_scoreboard.okay_count[LATCH_CLIENT];
   first_update = nco_updates.size();
-  latch_start(LATCH_COLD_CHANNEL, 32'h1, 32'h3, start);
+  latch_start(LATCH_COLD_CHANNEL, 32'h1, 32'h3, start, unsettled);
 
   // Read the lock state once the start has left the bank with its window's NCO update
   opened = 1'b0;
@@ -416,7 +432,7 @@ task automatic test_start_warm_latch();
     for (int k = first_update; k < nco_updates.size(); k++) begin
       if (int'(nco_updates[k].update.slot) == LATCH_COLD_CHANNEL) opened = 1'b1;
     end
-    if (opened && u_scoreboard.okay_count[LATCH_CLIENT] >= seen + LATCH_PERIODS_BACK + 1) break;
+    if (opened && u_scoreboard.okay_count[LATCH_CLIENT] >= seen + unsettled) break;
     @(posedge clk_i);
   end
   check(opened, $sformatf("no NCO update of channel %0d within %0d cycles of its start",
@@ -429,7 +445,7 @@ task automatic test_start_warm_latch();
   u_apb.write(chan_addr(LATCH_CLIENT, LATCH_COLD_CHANNEL, CHAN_CTRL), 32'h0);
   wait_channel_idle(LATCH_CLIENT, LATCH_COLD_CHANNEL, LATCH_IDLE_LIMIT);
   wait_ring_quiet(LATCH_CLIENT);
-  check_latch_records(LATCH_COLD_CHANNEL, start, LOCK_ACQUIRING);
+  check_latch_records(LATCH_COLD_CHANNEL, start, LOCK_ACQUIRING, unsettled);
 
   u_source.stop();
   ring_counts(LATCH_CLIENT, head, drops);
