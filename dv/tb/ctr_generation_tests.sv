@@ -8,9 +8,12 @@ localparam int unsigned WRAP_AHEAD[WRAP_AHEAD_COUNT] = '{5, 6, 7, 8};
 
 // Eight restarts change the 4-bit generation sixteen times
 localparam int unsigned WRAP_RESTARTS = 8;
-localparam int unsigned WRAP_SETTLE_CYCLES = 200;
 localparam int unsigned WRAP_POLL_CYCLES = 16;
 localparam longint unsigned WRAP_WAIT_LIMIT = 20_000;
+
+// A restart here finds windows 0 and 1 unsettled and opens window 2, so its start
+// leaves the tracking datapath within 74 + 73 x (2 + 2 x HOLD_MAX) cycles
+localparam longint unsigned WRAP_START_LIMIT = 394_566;
 
 // The case's script sets up and enables its channel before this sample
 localparam longint unsigned WRAP_SETUP_END = 64;
@@ -190,12 +193,19 @@ task automatic restart_channel(input int unsigned client, input int unsigned cha
   check(aborted_records(client, channel) == aborted + 1, $sformatf(
         "channel %0d: no aborted record %0d cycles after CTRL = 0", channel, waited));
 
+  // Poll until the start has left the datapath
+  // STATUS shows the generation of a start only then, and a start whose first
+  // windows cannot settle takes a 73-cycle pass for each of them.
   u_apb.write(chan_addr(client, channel, CHAN_CTRL), 32'h1);
-  repeat (WRAP_SETTLE_CYCLES) @(posedge clk_i);
-  read_value(chan_addr(client, channel, CHAN_STATUS), status);
+  waited = 0;
+  do begin
+    repeat (WRAP_POLL_CYCLES) @(posedge clk_i);
+    waited += WRAP_POLL_CYCLES;
+    read_value(chan_addr(client, channel, CHAN_STATUS), status);
+  end while (int'(status[7:4]) != generation && waited < WRAP_START_LIMIT);
   check(status[CHAN_BUSY] && int'(status[7:4]) == generation, $sformatf(
-        "channel %0d STATUS %h after the restart, busy and generation %0d expected", channel,
-        status, generation));
+        "channel %0d STATUS %h %0d cycles after CTRL = 1, busy and generation %0d expected",
+        channel, status, waited, generation));
 endtask
 
 // Restart a channel eight times, sixteen generation changes
