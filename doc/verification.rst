@@ -34,8 +34,10 @@ Testbench
        assertions
    * - ``ctr_axi_mem``
      - ``dv/tb/ctr_axi_mem.sv``
-     - AXI4 write memory with a B latency per ID, bounded random AWREADY and
-       WREADY stalls, SLVERR on a chosen burst of a chosen ID, and protocol
+     - AXI4 write memory with a B latency per ID, fixed or drawn for each
+       burst from a range, bounded random AWREADY and WREADY stalls, ready
+       lines high in one cycle of a set period or low for random runs of a
+       set length, SLVERR on a chosen burst of a chosen ID, and protocol
        assertions
    * - ``ctr_scoreboard``
      - ``dv/tb/ctr_scoreboard.sv``
@@ -47,6 +49,10 @@ Testbench
    * - (tasks)
      - ``dv/tb/ctr_corner_tests.sv``
      - Sample time wrap and offer queue tests, included in ``ctr_tb``
+   * - (tasks)
+     - ``dv/tb/ctr_start_tests.sv``
+     - Tests of starts far behind ``START`` and of the start's settings,
+       included in ``ctr_tb``
    * - (tasks)
      - ``dv/tb/ctr_generation_tests.sv``
      - Generation wrap tests on a case's stream, included in ``ctr_tb``
@@ -434,6 +440,42 @@ the same input sample.
        test also checks the wait from a ``RING_TAIL`` or ``IRQ_TIMEOUT``
        write, one event per wait and none with an empty ring.
      - Status event and clear in one cycle, every interrupt cause
+   * - ``start_catch_up_slow_bus``
+     - Channel 9 of client 2 starts warm at ``PERIOD_MAX`` with ``START``
+       60 periods before the sample count plus 2,000 samples, so its first
+       61 windows cannot settle and each yields a miss record, at most one
+       per pass of the tracking bank (73 cycles). AWREADY is high in one cycle of 41 and WREADY
+       20 cycles later, every B response is OKAY 0 to 7 cycles after the
+       last beat, and the test consumes the 4,096-record ring every 2,000
+       cycles. ``DROP_COUNT`` must stay 0. Every window before the first
+       one opened must yield one record, with contiguous sequence numbers
+       from 0, the time of arrival on the period grid, lock state pull-in,
+       miss reason 5 and every other field zero. The epoch moves by
+       ``LEAD_STEP`` for every tested window and not for a held pass, so the
+       count of those windows follows from the sample time at which the
+       start is taken, which the test brackets by reading the sample count
+       before and after the ``CTRL`` write. The count must also equal the
+       windows that start before the opened window's epoch plus settle(*R*),
+       that epoch must be the start's sample time plus ``LEAD`` plus
+       ``LEAD_STEP`` per window, and its NCO update must leave at least 58
+       samples before it.
+     - The specification's bus bound for a ring below its size
+   * - ``start_catch_up_long_stalls``
+     - As ``start_catch_up_slow_bus``, with ``START`` 250 periods back and
+       AWREADY and WREADY each low for random runs of 100 to 255 cycles
+       with one high cycle between runs, on seed 5.
+     - The specification's bus bound for a ring below its size
+   * - ``start_warm_latch``
+     - Channel 3 of client 1 is started with ``START`` five periods before
+       the sample count by ``CTRL`` = 3 and, as the next APB access,
+       ``CTRL`` = 0. The windows that start before their epoch plus
+       settle(*R*), windows 0 to 8 with the epoch moving by ``LEAD_STEP``,
+       must yield miss records in pull-in with miss reason 5, on the period
+       grid, and window 9 an aborted record. Channel 4 is then started by
+       ``CTRL`` = 1 followed at once by ``CTRL`` = 3, which must be a cold
+       start: ``STATUS`` shows lock state 0 and windows 0 to 8 yield
+       acquiring records with miss reason 1.
+     - A start takes enable and warm from one cycle
 
 Every top-level test compiles ``dv/tb/ctr_probe.f``, which binds four
 probes to ports that the unit chapters specify. ``ctr_acq_probe`` logs the
@@ -857,23 +899,24 @@ records differ between builds.
        testbench compares the acquisition registers and ``OFFER_SKIPS`` of
        the two acquiring clients.
    * - ``refill_after_enable``
-     - Three warm starts whose ``START`` lies 255 periods before their
-       window 255, so 255 windows cannot settle. The first channel's window
-       255 starts exactly settle(*R*) after its moved update epoch and is
-       measured. The second channel's window starts one sample earlier, and
-       the third's settle(*R*) after the unmoved epoch, where its slot would
-       lack most of its refill. Both are opened after ``MAX_PASSES`` and
-       marked, and their records are misses with ``MISS_NOT_SETTLED``. The
-       preparation fails unless the counts, the update time and the marks
-       are as stated.
+     - Three warm starts. The first channel's window 3 starts exactly
+       settle(*R*) after its update epoch, moved by ``LEAD_STEP`` for each
+       of the 3 windows before it that cannot settle, and is measured. The
+       second channel's window 3 starts one sample earlier, so window 4 is
+       opened and measured. The third channel's ``START`` lies 255 periods
+       before its window 255, which starts settle(*R*) after the unmoved
+       epoch, where its slot would lack most of its refill. It is opened
+       after ``MAX_PASSES`` windows that cannot settle and marked, and its
+       record is a miss with ``MISS_NOT_SETTLED``. The preparation fails
+       unless the counts, the update time and the marks are as stated.
    * - ``catch_up_after_result``
      - Three warm starts more than 255 periods back, whose window 255 is
        opened marked with its start already past. Its result finds the grid
-       50 periods behind. The first channel's window 306 starts exactly
-       settle(*R*) after the update epoch moved by 50 × ``LEAD_STEP`` and is
+       3 periods behind. The first channel's window 259 starts exactly
+       settle(*R*) after the update epoch moved by 3 × ``LEAD_STEP`` and is
        measured. The second channel's window starts one sample earlier, so
-       window 307 is opened, where an epoch left unmoved after the result
-       would have opened window 306. The third channel's grid is 205
+       window 260 is opened, where an epoch left unmoved after the result
+       would have opened window 258. The third channel's grid is 252
        periods further back, so its 255 windows after the result cannot
        settle and window 511 is opened marked, and its record is a miss
        although the window holds a burst. The preparation fails unless the

@@ -134,7 +134,7 @@ def test_refill_check_needs_the_most_passes_and_the_mark():
     with pytest.raises(CaseCheckFailed, match="cannot settle"):
         run_case(case, log=lambda *args: None)
     case = load_case("refill_after_enable")
-    case["expect"][1]["marked"] = False
+    case["expect"][2]["marked"] = False
     with pytest.raises(CaseCheckFailed, match="marked"):
         run_case(case, log=lambda *args: None)
 
@@ -144,11 +144,11 @@ def test_catch_up_check_needs_the_moved_epoch(monkeypatch):
     from ctr_model.cases import CaseCheckFailed
     from ctr_model import tracking
     case = load_case("catch_up_after_result")
-    case["expect"][1]["passes"] = 50
+    case["expect"][1]["passes"] = 3
     with pytest.raises(CaseCheckFailed, match="cannot settle"):
         run_case(case, log=lambda *args: None)
 
-    # With the epoch left where the first window put it, channel 4 opens window 306
+    # With the epoch left where the first window put it, channel 4 opens window 258
     monkeypatch.setattr(tracking, "LEAD_STEP", 0)
     case = load_case("catch_up_after_result")
     case["expect"] = case["expect"][1:2]
@@ -164,3 +164,21 @@ def test_window_opened_after_its_start_needs_a_known_first_output():
         channel["enable_at"] = 16
     with pytest.raises(CaseHazard, match="before its open"):
         run_case(case, log=lambda *args: None)
+
+
+def test_catch_up_under_backpressure_is_refused():
+    print("cases: windows that cannot settle on a client with backpressure stop the case writer")
+    from ctr_model.dma import CaseHazard
+    case = load_case("refill_after_enable")
+    case["axi"] = [{"client": 1, "b_latency": 600}]
+    with pytest.raises(CaseHazard, match="may be held"):
+        run_case(case, log=lambda *args: None)
+    case = load_case("refill_after_enable")
+    case["axi"] = [{"client": 3, "b_latency": 0, "aw_stall_max": 40}]
+    with pytest.raises(CaseHazard, match="may be held"):
+        run_case(case, log=lambda *args: None)
+
+    # Backpressure on a client without such windows leaves the case predictable
+    case = load_case("refill_after_enable")
+    case["axi"] = [{"client": 3, "b_latency": 600}]
+    run_case(case, log=lambda *args: None)
