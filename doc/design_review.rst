@@ -447,8 +447,9 @@ Those whose fix is not made are listed in the README's known issues.
        filters lack up to 1,104 samples of refill at *R* = 64 and the window
        is not marked unsettled.
      - Minor
-     - The update epoch of a start moves by 5 samples for each window that
-       cannot settle, more than the 73 cycles that each test takes. A window
+     - The update epoch of a start moves by ``LEAD_STEP`` samples for each
+       window that cannot settle, more than the 73 cycles that each test and
+       its held passes take (RV4-1). A window
        opened after ``MAX_PASSES`` windows that cannot settle is marked, and
        its result is read as unsettled.
      - Unit test ``track_enable_passes`` (254 and 255 windows that cannot
@@ -746,3 +747,167 @@ the window capture were not read.
      - Minor
      - The row reads 32 samples (512 cycles).
      - This table
+
+Defects found after the layout
+------------------------------
+
+Three defects of the RTL and two gaps in the timing constraints were found
+after the units had been laid out. Each RTL fix has a test that failed on the
+tree before it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 22 8 34 30
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - LD-1
+     - A start 60 periods behind its ``START`` on a bus whose ready lines
+       are high one cycle in 41. The records of the windows that cannot
+       settle left the bank every 73 cycles, and the client's 24-record
+       queue dropped 10 of them from a ring far from full (201 of 251 with
+       ready low for 100 to 255 cycles at a time).
+     - Serious
+     - The DMA reports per client whether its record queue is empty, and the
+       bank holds a pass that would test a further window of a catch-up
+       while the owner's queue is not empty, for at most ``HOLD_MAX`` passes
+       per window. The bus bound of the no-loss rule is stated in cycles.
+     - Top-level ``start_catch_up_slow_bus`` and
+       ``start_catch_up_long_stalls``, unit tests ``track_queue_hold`` and
+       ``track_queue_shared`` (all failed before the fix)
+   * - LD-2
+     - A cold channel is disabled and enabled eight times while its job
+       runs in the engine. The 4-bit generation came back to the job's
+       value, so the old job was verified and handed off into the new run.
+       The same held for a job queued behind another, a queued search and a
+       result waiting for verification.
+     - Serious
+     - Every scheduler stage that holds work across generation changes keeps
+       a moved-on flag per entry (per channel for capture jobs), set by any
+       later change of the channel, beside the value compare. The
+       verification stage counts each channel's jobs in flight and how many
+       of the oldest have moved on.
+     - Top-level ``generation_running`` and ``generation_queued``, unit
+       tests ``sched_wrap`` and ``sched_discard_push`` (all failed before
+       the fix)
+   * - LD-3
+     - ``CTRL`` = 3 followed at once by ``CTRL`` = 0. The bank took the start
+       with the enable but read the warm bit later, from the new ``CTRL``,
+       so the start was cold (and the reverse for ``CTRL`` = 1 then 3).
+     - Minor
+     - The warm bit travels in the start's token from the cycle that takes
+       the enable.
+     - Top-level ``start_warm_latch``, unit test ``track_warm_write`` (both
+       failed before the fix)
+   * - LD-4
+     - The reset input had no input delay, so recovery, removal and the
+       reset's data paths (the stream's ready and the ingest pointers) were
+       not timed in any layout.
+     - Minor
+     - See the README's layout section for what the layout now times.
+     - ``make pnr``
+   * - LD-5
+     - Every unit port had 600 ps of input and output delay, so the two
+       sides of a unit boundary could use 3,144 ps of a 2,222 ps period.
+     - Minor
+     - See the README's layout section for the port budgets.
+     - ``make pnr``
+
+Review of the record pacing and the generation fix
+--------------------------------------------------
+
+The plan for LD-1 to LD-3 was reviewed by a reviewer who had no part in it,
+from the requirements and the specification alone, before the RTL was
+final. The reviewer read no RTL and ran no simulation. The first plan moved
+the update epoch with every held pass and marked stale work with one flag
+per channel.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 22 8 34 30
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RV4-1
+     - A warm start whose window 1 lies 3 samples inside its settling
+       limit. With the epoch moving 5 samples for each held pass, a burst
+       of another client with ``wready`` low held the pass, and window 1
+       became a miss instead of a measurement, so records depended on bus
+       timing and on other clients.
+     - Serious
+     - The epoch moves only for a tested window, by ``LEAD_STEP`` = 12,328
+       samples, which covers ``HOLD_MAX`` = 2,701 held passes, enough for a
+       record behind a full client queue under the bus bound. Records no
+       longer depend on the bus.
+     - ``start_catch_up_slow_bus`` and ``start_catch_up_long_stalls``
+       (records predicted exactly), ``track_queue_hold`` (holds that run
+       out), ``track_queue_shared`` (three channels of one client)
+   * - RV4-2
+     - The port text made ``chan_busy_o`` "a window outstanding", so a
+       channel between a result and its next window looked free to an
+       ``OWNER`` write or a shadow update.
+     - Serious as read
+     - No RTL change: the bank keeps a running channel busy from the start
+       until the record of its last window after a stop. The interface and
+       tracking chapters now say so, and a stop that meets a held pass
+       clears busy once its last record is written.
+     - ``track_queue_hold_stop``, ``quota_owner``
+   * - RV4-3
+     - A hand-off waits for any catch-up of its channel, and the scheduler
+       offers one hand-off at a time, so a held catch-up under a slow bus
+       stalls every client's hand-offs.
+     - Minor
+     - Not changed. The wait is bounded at 256 × 2,702 × 73 cycles (about
+       112 ms) and stated in the tracking and scheduler chapters.
+     - Not tested (README known issues)
+   * - RV4-4
+     - 24 channels of one client restarted within one 512-cycle stall each
+       write a first record that is never held, and the queue overflows.
+     - Minor
+     - Not changed. The interface chapter limits the no-loss rule to one
+       start of each channel per window spacing.
+     - Not tested (README known issues)
+   * - RV4-5
+     - "B within 24 burst periods", read with the ``PERIOD`` register's
+       meaning, lets 24 channels at ``PERIOD_MIN`` lose records.
+     - Minor
+     - The bound is given in cycles (B within 2,048 cycles of the last
+       beat, ready low at most 512 cycles) with the waits it implies.
+     - This table and the interface chapter
+   * - RV4-6
+     - Two searches of one channel queued across sixteen changes. With one
+       flag per channel, discarding the first cleared it and the second
+       matched by value.
+     - Serious
+     - Flags per queue entry, updated in parallel by the entry's channel,
+       and in-order counts in the verification stage.
+     - ``sched_discard_push`` (a wrapped search behind another)
+   * - RV4-7
+     - An accepted hand-off changes the generation, which a per-channel
+       flag would take as a change against the job being reported.
+     - Serious
+     - The verification stage checks the job only before each check and
+       before the hand-off, and the acknowledgement decides the report.
+     - ``case_handoff_behind_engine_job`` and every model case with a
+       hand-off, in the regression
+   * - RV4-8
+     - A channel stopped while its offer's buffers are being reserved: a
+       flag set only on existing work misses the change.
+     - Minor
+     - The job's flag is cleared when the offer is decided and set by every
+       later change, and the value compare stays at every stage.
+     - Not tested directly
+   * - RV4-9
+     - The interface said ``CTRL`` applies in the cycle after the write,
+       but a start takes enable and warm when the bank takes it, which can
+       be much later while a stop is pending.
+     - Minor
+     - The ``CTRL`` row and the conflict table state when enable and warm
+       are sampled.
+     - ``start_warm_latch``, ``track_warm_write``

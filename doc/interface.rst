@@ -635,8 +635,9 @@ of range. ``PERIOD`` has one field of 32 bits.
 found the channel busy until the shadow becomes active. The shadow becomes
 active in the cycle after the tracking bank's configuration epoch for the
 channel (``cfg_epoch_valid``), or in the cycle after the channel stops being
-busy, whichever comes first. ``CTRL`` has no shadow and applies in the cycle
-after the write.
+busy, whichever comes first. ``CTRL`` has no shadow. The register takes the
+write in the cycle after it, and the tracking bank samples it as the ``CTRL``
+row says.
 
 Records
 -------
