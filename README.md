@@ -39,7 +39,9 @@ a 64-bit AXI4 write master.
   states, loss of lock with a re-acquisition grid that follows the last
   prediction, an acquiring search centre held within ±40 kHz, a disable
   that is held until the channel's stop is taken, and NCO updates at an
-  exact update epoch.
+  exact update epoch. The records of windows that cannot settle are paced
+  by the owner's DMA record queue, and the update epoch of a catch-up does
+  not depend on that pacing, so records never depend on bus timing.
 - Acquisition engine with partial matched filters and 16-point FFTs over 16
   segments, a 64-offset by 256-bin map per burst, a multi-burst ramp combine
   over up to four bursts and 17 rate hypotheses, guard rows that cover
@@ -48,13 +50,15 @@ a 64-bit AXI4 write master.
   centred on the peak row, so a peak on the first or last row hands off.
 - Scheduler for acquisition slots, snapshot captures and jobs, weighted
   deficit round robin of the engine, generation checks on every job and
-  hand-off. A multi-burst collection holds its next offer until the open
+  hand-off, exact however often a channel's 4-bit generation wraps while
+  its work waits. A multi-burst collection holds its next offer until the open
   capture closes, so it captures consecutive windows, and each client's
   skipped offers are counted in ``OFFER_SKIPS``. A job found stale at the
   head of a queue is dropped from that queue alone.
 - Measurement DMA with 24-record queues per client, per-client write IDs,
-  drop counting that never stalls tracking, bus-error stop of one ring and a
-  draining disable.
+  drop counting that never stalls tracking, a queue-empty flag per client
+  that paces catch-up records, bus-error stop of one ring and a draining
+  disable.
 - APB register block with a privileged management page, four client pages
   with owner-only channel windows, shadow and active channel configuration,
   interrupts and a PPS latch. The C register header is `include/ctr_regs.h`.
