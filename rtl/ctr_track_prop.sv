@@ -90,6 +90,17 @@ module ctr_track_prop
     return value[31:0];
   endfunction
 
+  // Step a window count unless its pass was held
+  // Synthesis folds a conditional increment into a carry chain that starts at the
+  // late condition, so the count steps in two 16-bit halves.
+  function automatic seq_t step_seq(input seq_t value, input logic step);
+    logic [15:0] low;
+    logic [15:0] high;
+    low  = value[15:0] + 16'(step);
+    high = value[31:16] + 16'(step && value[15:0] == 16'hFFFF);
+    return {high, low};
+  endfunction
+
   // Limit a sum that is one or two bits wider than its result
   function automatic logic signed [31:0] limit33(input logic signed [32:0] value);
     if (value[32] != value[31]) begin
@@ -457,7 +468,7 @@ module ctr_track_prop
       tok_d[ST_SEL].settle = (16'(cfg_sel.corr.decim) << 4) + (16'(cfg_sel.corr.decim) << 2);
       tok_d[ST_SEL].handoff_margin = 16'(UPDATE_EPOCH) + (16'(cfg_sel.corr.decim) << 4) +
           (16'(cfg_sel.corr.decim) << 2);
-      tok_d[ST_SEL].open_seq = t.held ? t.open_seq : t.open_seq + 32'd1;
+      tok_d[ST_SEL].open_seq = step_seq(t.open_seq, !t.held);
       if (t.first) begin
         tok_d[ST_SEL].prop_toa = t.state.toa;
         tok_d[ST_SEL].prop_freq = t.state.freq;
