@@ -40,8 +40,8 @@ set input_min 50
 set output_max 600
 set output_min 50
 
-# Data inputs only: the reset is unbuffered before placement, and pps_i is
-# asynchronous and enters through the synchronizer wrapper
+# Data inputs only: pps_i is asynchronous and enters through the
+# synchronizer wrapper, and the reset is set apart below
 set data_inputs [list]
 foreach port [all_inputs] {
   set name [get_name $port]
@@ -53,6 +53,16 @@ set_input_delay -max $input_max -clock clk_ports $data_inputs
 set_input_delay -min $input_min -clock clk_ports $data_inputs
 set_output_delay -max $output_max -clock clk_ports [all_outputs]
 set_output_delay -min $output_min -clock clk_ports [all_outputs]
+
+# Reset release
+# The integrator releases rst_ni from a register on clk_i, so it takes the
+# budget of a data input. Its paths are cut while the reset net is
+# unbuffered, before placement. The layout's step after the clock tree
+# removes the cut (unset_path_exceptions), so recovery, removal and the
+# reset's data paths are timed from there to the final report.
+set_input_delay -max $input_max -clock clk_ports [get_ports rst_ni]
+set_input_delay -min $input_min -clock clk_ports [get_ports rst_ni]
+set_false_path -from [get_ports rst_ni]
 
 # The synchronizer's first flop samples pps_i at any time. Units built on
 # their own have no pps_i, so the exception is set only where the port exists.

@@ -7,6 +7,7 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold", "recovery", "removal")
 COUNTS = ("cells", "hold_buffers", "macros", "nets", "unrouted", "drc")
 
 
@@ -35,7 +36,7 @@ def read_signoff(path):
         if match:
             figures["area"] = float(match.group(1))
             continue
-        match = re.fullmatch(r"corner (\w+) (setup|hold)", line)
+        match = re.fullmatch(r"corner (\w+) (setup|hold|recovery|removal)", line)
         if match:
             corner = (match.group(1), match.group(2))
             continue
@@ -48,7 +49,7 @@ def read_signoff(path):
             continue
         raise ReportError(f"{path}:{number}: cannot parse: {line}")
     missing = [name for name in COUNTS + ("area",) if name not in figures]
-    missing += [f"{c} {k}" for c in CORNERS for k in ("setup", "hold") if (c, k) not in figures]
+    missing += [f"{c} {k}" for c in CORNERS for k in CHECKS if (c, k) not in figures]
     if missing:
         raise ReportError(f"{path}: missing {', '.join(missing)}")
     return figures
@@ -97,7 +98,7 @@ def check_unit(root, unit):
     if figures["drc"]:
         misses.append(f"{figures['drc']} router DRC violations")
     for corner in CORNERS:
-        for kind in ("setup", "hold"):
+        for kind in CHECKS:
             if figures[(corner, kind)] < 0:
                 misses.append(f"negative {kind} slack at {corner}")
     if equivalence != 0:
@@ -121,7 +122,8 @@ def main():
     args = parser.parse_args()
 
     print(f"{'unit':16} {'cells':>8} {'synth':>8} {'hold':>7} {'area um2':>10} {'macros':>6} "
-          f"{'WC setup':>9} {'WC hold':>8} {'BC setup':>9} {'BC hold':>8} {'DRC':>5} "
+          f"{'WC setup':>9} {'WC hold':>8} {'BC setup':>9} {'BC hold':>8} "
+          f"{'WC rec':>8} {'WC rem':>7} {'BC rec':>8} {'BC rem':>7} {'DRC':>5} "
           f"{'equiv':>5} {'layout s':>8} {'RTL':>10}  result")
     failed = 0
     for unit in args.units:
@@ -137,6 +139,8 @@ def main():
               f"{figures['area']:>10.1f} {figures['macros']:>6} "
               f"{figures[('WC', 'setup')]:>9.1f} {figures[('WC', 'hold')]:>8.1f} "
               f"{figures[('BC', 'setup')]:>9.1f} {figures[('BC', 'hold')]:>8.1f} "
+              f"{figures[('WC', 'recovery')]:>8.1f} {figures[('WC', 'removal')]:>7.1f} "
+              f"{figures[('BC', 'recovery')]:>8.1f} {figures[('BC', 'removal')]:>7.1f} "
               f"{figures['drc']:>5} {equivalence:>5} {figures['layout_seconds']:>8} "
               f"{figures['rtl_commit']:>10}  {result}")
     print(f"pnr: {len(args.units) - failed} of {len(args.units)} units pass")

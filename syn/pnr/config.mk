@@ -56,5 +56,5 @@ export POST_FINAL_REPORT_TCL = $(PNR_DIR)/signoff.tcl
 # Keep routes to the register file pins outside the macros
 export PRE_DETAIL_ROUTE_TCL = $(PNR_DIR)/macro_access.tcl
 
-# Finish hold repair after the clock tree
-export POST_CTS_TCL = $(PNR_DIR)/hold_repair.tcl
+# Time the reset and finish hold repair after the clock tree
+export POST_CTS_TCL = $(PNR_DIR)/post_cts.tcl

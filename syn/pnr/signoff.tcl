@@ -66,13 +66,23 @@ puts $handle "drc $drc"
 close $handle
 
 # Append area and the worst slack at each corner
+# Setup and hold are taken over the clocks' path groups, recovery and removal
+# over the group of asynchronous checks. A section without a slack line
+# means no such check was timed, which the layout check fails.
+set ::sta_recovery_removal_checks_enabled 1
+set clock_groups {}
+foreach clock [all_clocks] {
+  lappend clock_groups [get_name $clock]
+}
 report_design_area >> $report_path
 foreach corner $::env(CORNERS) {
-  foreach {kind delay} {setup max hold min} {
+  foreach {kind delay groups} [list setup max $clock_groups hold min $clock_groups \
+                                 recovery max asynchronous removal min asynchronous] {
     set handle [open $report_path a]
     puts $handle "corner $corner $kind"
     close $handle
-    report_checks -path_delay $delay -corner $corner -format slack_only -digits 1 >> $report_path
+    report_checks -path_delay $delay -corner $corner -path_group $groups -format slack_only \
+      -digits 1 >> $report_path
   }
 }
 
@@ -84,4 +94,10 @@ foreach corner $::env(CORNERS) {
     > $::env(REPORTS_DIR)/signoff_${corner}_hold.rpt
   report_checks -path_delay max -corner $corner -fields {slew cap fanout} \
     > $::env(REPORTS_DIR)/signoff_${corner}_setup_path.rpt
+
+  # Show the reset's timed paths: recovery, removal and any data path
+  report_checks -from [get_ports rst_ni] -path_delay min_max -corner $corner \
+    -group_path_count 3 -format end > $::env(REPORTS_DIR)/signoff_${corner}_reset.rpt
+  report_checks -from [get_ports rst_ni] -path_delay min_max -corner $corner \
+    -fields {slew cap fanout} >> $::env(REPORTS_DIR)/signoff_${corner}_reset.rpt
 }
