@@ -32,36 +32,159 @@ if {[llength $reference_pins] > 0} {
   create_clock -name clk_ports -period $clock_period
   set_clock_latency -source $tree_latency [get_clocks clk_ports]
 }
-set_clock_uncertainty 50 [get_clocks {clk clk_ports}]
+set clock_uncertainty 50
+set_clock_uncertainty $clock_uncertainty [get_clocks {clk clk_ports}]
 
-# Port budgets, separate for setup and hold
-set input_max 600
-set input_min 50
-set output_max 600
-set output_min 50
+# Port budgets between units
+# A path between two units leaves one through an output port and enters the
+# other through an input port, so the budgets of every boundary are set from
+# one hand-over time. The driving unit must deliver by the hand-over time
+# (output_max = period - uncertainty - time), and the receiving units assume
+# arrival at the hand-over time plus the boundary wire (input_max = time +
+# wire). The two sides therefore add up to one period less the uncertainty
+# plus the wire. The wire allows for the route between the units' pins. The
+# default time splits what it leaves of the period in halves.
+set boundary_wire 150
+set default_handover [expr {($clock_period - $clock_uncertainty - $boundary_wire) / 2}]
 
-# Data inputs only: pps_i is asynchronous and enters through the
-# synchronizer wrapper, and the reset is set apart below
-set data_inputs [list]
-foreach port [all_inputs] {
-  set name [get_name $port]
-  if {$name ni {clk_i rst_ni pps_i}} {
-    lappend data_inputs $port
+# Boundaries that the default does not fit, each with its hand-over time in
+# ps, the driving unit's output and the receiving units' inputs. Where a
+# unit passes a boundary on to another through logic alone (a ready that
+# follows a valid, for example), the later boundary's time lies past the
+# earlier one's by the wire and that logic. The abort merge of the top level
+# lies in no unit, and 150 ps are allowed for it between the times of its
+# inputs and of abort_valid and abort_slot. Each time splits in halves the
+# slack that the synthesized port paths of the units on both sides leave.
+set handover_times {
+  abort_slot 1612 {{ctr_wcapture abort_slot_i}}
+  abort_valid 1776 {{ctr_wcapture abort_valid_i}}
+  acq_open 973 {{ctr_scheduler open_o} {ctr_wcapture acq_open_i}}
+  acq_open_ready 1296 {{ctr_wcapture acq_open_ready_o} {ctr_scheduler open_ready_i}}
+  acq_update 1462 {{ctr_scheduler update_o} {ctr_channelizer acq_update_i}}
+  acq_update_valid 1588 {{ctr_scheduler update_valid_o} {ctr_channelizer acq_update_valid_i}}
+  buf_in_use 649 {{ctr_bufpool in_use_o} {ctr_regs buf_in_use_i}}
+  buf_quota 619 {{ctr_regs buf_quota_o} {ctr_bufpool quota_i}}
+  carrier_freq 520 {{ctr_regs carrier_freq_o} {ctr_track carrier_freq_i} {ctr_acq_engine carrier_freq_i}}
+  chan_busy 651 {{ctr_track chan_busy_o} {ctr_regs chan_busy_i}}
+  chan_cfg 459 {{ctr_regs chan_cfg_o} {ctr_track chan_cfg_i} {ctr_scheduler chan_cfg_i}}
+  corr_rd_ready 1186 {{ctr_wmem corr_rd_ready_o} {ctr_correlator rd_ready_i}}
+  eng_rd_ready 1352 {{ctr_wmem eng_rd_ready_o} {ctr_acq_engine rd_ready_i}}
+  eng_result 607 {{ctr_acq_engine result_o} {ctr_scheduler eng_result_i}}
+  eng_result_ready 671 {{ctr_scheduler eng_result_ready_o} {ctr_acq_engine result_ready_i}}
+  handoff_ready 1548 {{ctr_track handoff_ready_o} {ctr_scheduler handoff_ready_i}}
+  quota_hold 928 {{ctr_scheduler quota_hold_o} {ctr_regs quota_hold_i}}
+  ring_cfg 660 {{ctr_regs ring_cfg_o} {ctr_dma ring_cfg_i}}
+  set_cmd 904 {{ctr_regs set_cmd_o} {ctr_scheduler set_cmd_i}}
+  set_cmd_valid 925 {{ctr_regs set_cmd_valid_o} {ctr_scheduler set_cmd_valid_i}}
+  trk_close 1513 {{ctr_wcapture trk_close_o} {ctr_correlator trk_job_i}}
+  trk_open_ready 1558 {{ctr_wcapture trk_open_ready_o} {ctr_track open_ready_i}}
+  trk_result 508 {{ctr_correlator trk_result_o} {ctr_track result_i}}
+  trk_result_ready 1348 {{ctr_track result_ready_o} {ctr_correlator trk_result_ready_i}}
+  ver_job_ready 1595 {{ctr_correlator ver_job_ready_o} {ctr_scheduler ver_job_ready_i}}
+  wr_addr 1215 {{ctr_wcapture wr_addr_o} {ctr_wmem wr_addr_i}}
+  wr_data 1308 {{ctr_wcapture wr_data_o} {ctr_wmem wr_data_i}}
+  wr_valid 801 {{ctr_wcapture wr_valid_o} {ctr_wmem wr_valid_i}}
+}
+
+# For hold, a receiving unit assumes its input changes no earlier than
+# input_min, and the driving unit guarantees no change before uncertainty -
+# output_min, so input_min + output_min must not exceed the uncertainty
+set unit_output_min 25
+set unit_input_min [expr {$clock_uncertainty - $unit_output_min}]
+
+# The block's own ports face the integrator's logic and keep the block's
+# interface budget
+set block_input_max 600
+set block_input_min 50
+set block_output_max 600
+set block_output_min 50
+set block_port_names {
+  s_axis_tvalid_i s_axis_tready_o s_axis_tdata_i
+  psel_i penable_i pwrite_i paddr_i pwdata_i pstrb_i pprot_i prdata_o pready_o pslverr_o
+  m_axi_* irq_client_o irq_mgmt_o
+}
+
+# Find this unit's hand-over times
+# Some tools return the design as an object rather than by name.
+set design [current_design]
+if {![string is wordchar -strict $design]} {
+  set design [get_name $design]
+}
+set port_handover [dict create]
+foreach {boundary time ends} $handover_times {
+  foreach end $ends {
+    lassign $end unit port
+    if {$unit eq $design} {
+      dict set port_handover $port $time
+    }
   }
 }
-set_input_delay -max $input_max -clock clk_ports $data_inputs
-set_input_delay -min $input_min -clock clk_ports $data_inputs
-set_output_delay -max $output_max -clock clk_ports [all_outputs]
-set_output_delay -min $output_min -clock clk_ports [all_outputs]
+
+# Sort the data ports by budget
+# The reset is set apart below, and pps_i is asynchronous and enters through
+# the synchronizer wrapper.
+set input_groups [dict create]
+set output_groups [dict create]
+foreach port [all_inputs] {
+  set name [get_name $port]
+  if {$name in {clk_i rst_ni pps_i}} {
+    continue
+  }
+  regsub {\[[0-9]+\]$} $name {} name
+  set budget {}
+  foreach pattern $block_port_names {
+    if {[string match $pattern $name]} {
+      set budget [list $block_input_max $block_input_min]
+    }
+  }
+  if {$budget eq {}} {
+    set time $default_handover
+    if {[dict exists $port_handover $name]} {
+      set time [dict get $port_handover $name]
+    }
+    set budget [list [expr {$time + $boundary_wire}] $unit_input_min]
+  }
+  dict lappend input_groups $budget $port
+}
+foreach port [all_outputs] {
+  set name [get_name $port]
+  regsub {\[[0-9]+\]$} $name {} name
+  set budget {}
+  foreach pattern $block_port_names {
+    if {[string match $pattern $name]} {
+      set budget [list $block_output_max $block_output_min]
+    }
+  }
+  if {$budget eq {}} {
+    set time $default_handover
+    if {[dict exists $port_handover $name]} {
+      set time [dict get $port_handover $name]
+    }
+    set budget [list [expr {$clock_period - $clock_uncertainty - $time}] $unit_output_min]
+  }
+  dict lappend output_groups $budget $port
+}
+
+# Apply the budgets
+dict for {budget ports} $input_groups {
+  lassign $budget maximum minimum
+  set_input_delay -max $maximum -clock clk_ports $ports
+  set_input_delay -min $minimum -clock clk_ports $ports
+}
+dict for {budget ports} $output_groups {
+  lassign $budget maximum minimum
+  set_output_delay -max $maximum -clock clk_ports $ports
+  set_output_delay -min $minimum -clock clk_ports $ports
+}
 
 # Reset release
 # The integrator releases rst_ni from a register on clk_i, so it takes the
-# budget of a data input. Its paths are cut while the reset net is
+# budget of a block input. Its paths are cut while the reset net is
 # unbuffered, before placement. The layout's step after the clock tree
 # removes the cut (unset_path_exceptions), so recovery, removal and the
 # reset's data paths are timed from there to the final report.
-set_input_delay -max $input_max -clock clk_ports [get_ports rst_ni]
-set_input_delay -min $input_min -clock clk_ports [get_ports rst_ni]
+set_input_delay -max $block_input_max -clock clk_ports [get_ports rst_ni]
+set_input_delay -min $block_input_min -clock clk_ports [get_ports rst_ni]
 set_false_path -from [get_ports rst_ni]
 
 # The synchronizer's first flop samples pps_i at any time. Units built on
