@@ -54,36 +54,44 @@ set default_handover [expr {($clock_period - $clock_uncertainty - $boundary_wire
 # earlier one's by the wire and that logic. The abort merge of the top level
 # lies in no unit, and 150 ps are allowed for it between the times of its
 # inputs and of abort_valid and abort_slot. Each time splits in halves the
-# slack that the synthesized port paths of the units on both sides leave.
+# slack that the port paths of the units on both sides leave, taken from
+# the units' layouts where they exist or else from their synthesized
+# netlists, with a tenth and 15 ps added to every synthesized figure and
+# 15 ps to every laid-out one.
 set handover_times {
-  abort_slot 1612 {{ctr_wcapture abort_slot_i}}
-  abort_valid 1776 {{ctr_wcapture abort_valid_i}}
-  acq_open 973 {{ctr_scheduler open_o} {ctr_wcapture acq_open_i}}
-  acq_open_ready 1296 {{ctr_wcapture acq_open_ready_o} {ctr_scheduler open_ready_i}}
-  acq_update 1462 {{ctr_scheduler update_o} {ctr_channelizer acq_update_i}}
-  acq_update_valid 1588 {{ctr_scheduler update_valid_o} {ctr_channelizer acq_update_valid_i}}
-  buf_in_use 649 {{ctr_bufpool in_use_o} {ctr_regs buf_in_use_i}}
-  buf_quota 619 {{ctr_regs buf_quota_o} {ctr_bufpool quota_i}}
-  carrier_freq 520 {{ctr_regs carrier_freq_o} {ctr_track carrier_freq_i} {ctr_acq_engine carrier_freq_i}}
-  chan_busy 651 {{ctr_track chan_busy_o} {ctr_regs chan_busy_i}}
-  chan_cfg 459 {{ctr_regs chan_cfg_o} {ctr_track chan_cfg_i} {ctr_scheduler chan_cfg_i}}
-  corr_rd_ready 1186 {{ctr_wmem corr_rd_ready_o} {ctr_correlator rd_ready_i}}
-  eng_rd_ready 1352 {{ctr_wmem eng_rd_ready_o} {ctr_acq_engine rd_ready_i}}
-  eng_result 607 {{ctr_acq_engine result_o} {ctr_scheduler eng_result_i}}
-  eng_result_ready 671 {{ctr_scheduler eng_result_ready_o} {ctr_acq_engine result_ready_i}}
-  handoff_ready 1548 {{ctr_track handoff_ready_o} {ctr_scheduler handoff_ready_i}}
-  quota_hold 928 {{ctr_scheduler quota_hold_o} {ctr_regs quota_hold_i}}
-  ring_cfg 660 {{ctr_regs ring_cfg_o} {ctr_dma ring_cfg_i}}
-  set_cmd 904 {{ctr_regs set_cmd_o} {ctr_scheduler set_cmd_i}}
-  set_cmd_valid 925 {{ctr_regs set_cmd_valid_o} {ctr_scheduler set_cmd_valid_i}}
-  trk_close 1513 {{ctr_wcapture trk_close_o} {ctr_correlator trk_job_i}}
-  trk_open_ready 1558 {{ctr_wcapture trk_open_ready_o} {ctr_track open_ready_i}}
-  trk_result 508 {{ctr_correlator trk_result_o} {ctr_track result_i}}
-  trk_result_ready 1348 {{ctr_track result_ready_o} {ctr_correlator trk_result_ready_i}}
-  ver_job_ready 1595 {{ctr_correlator ver_job_ready_o} {ctr_scheduler ver_job_ready_i}}
-  wr_addr 1215 {{ctr_wcapture wr_addr_o} {ctr_wmem wr_addr_i}}
-  wr_data 1308 {{ctr_wcapture wr_data_o} {ctr_wmem wr_data_i}}
-  wr_valid 801 {{ctr_wcapture wr_valid_o} {ctr_wmem wr_valid_i}}
+  abort_slot 1589 {{ctr_wcapture abort_slot_i}}
+  abort_valid 1805 {{ctr_wcapture abort_valid_i}}
+  acq_open 902 {{ctr_scheduler open_o} {ctr_wcapture acq_open_i}}
+  acq_open_ready 1288 {{ctr_wcapture acq_open_ready_o} {ctr_scheduler open_ready_i}}
+  acq_update_valid 1536 {{ctr_scheduler update_valid_o} {ctr_channelizer acq_update_valid_i}}
+  buf_quota 625 {{ctr_regs buf_quota_o} {ctr_bufpool quota_i}}
+  carrier_freq 502 {{ctr_regs carrier_freq_o} {ctr_track carrier_freq_i} {ctr_acq_engine carrier_freq_i}}
+  chan_cfg 394 {{ctr_regs chan_cfg_o} {ctr_track chan_cfg_i} {ctr_scheduler chan_cfg_i}}
+  chan_generation 627 {{ctr_track chan_generation_o} {ctr_scheduler chan_generation_i} {ctr_regs chan_generation_i}}
+  corr_rd_ready 1325 {{ctr_wmem corr_rd_ready_o} {ctr_correlator rd_ready_i}}
+  corr_rd_valid 786 {{ctr_correlator rd_valid_o} {ctr_wmem corr_rd_valid_i}}
+  eng_rd_ready 1297 {{ctr_wmem eng_rd_ready_o} {ctr_acq_engine rd_ready_i}}
+  eng_result 551 {{ctr_acq_engine result_o} {ctr_scheduler eng_result_i}}
+  eng_result_ready 655 {{ctr_scheduler eng_result_ready_o} {ctr_acq_engine result_ready_i}}
+  frame_time 781 {{ctr_ingest frame_time_o} {ctr_channelizer frame_time_i} {ctr_track now_i} {ctr_scheduler now_i}}
+  free_buffer 745 {{ctr_scheduler free_buffer_o} {ctr_bufpool free_buffer_i}}
+  handoff 662 {{ctr_scheduler handoff_o} {ctr_track handoff_i}}
+  handoff_ready 1622 {{ctr_track handoff_ready_o} {ctr_scheduler handoff_ready_i}}
+  quota_hold 947 {{ctr_scheduler quota_hold_o} {ctr_regs quota_hold_i}}
+  reserve_count 1421 {{ctr_scheduler reserve_count_o} {ctr_bufpool reserve_count_i}}
+  reserve_done 399 {{ctr_bufpool reserve_done_o} {ctr_scheduler reserve_done_i}}
+  ring_cfg 616 {{ctr_regs ring_cfg_o} {ctr_dma ring_cfg_i}}
+  ring_status 1121 {{ctr_dma ring_status_o} {ctr_regs ring_status_i}}
+  snap_close 1457 {{ctr_wcapture snap_close_o} {ctr_scheduler snap_close_i}}
+  trk_close 1507 {{ctr_wcapture trk_close_o} {ctr_correlator trk_job_i}}
+  trk_open 1041 {{ctr_track open_o} {ctr_wcapture trk_open_i}}
+  trk_open_ready 1622 {{ctr_wcapture trk_open_ready_o} {ctr_track open_ready_i}}
+  trk_result 497 {{ctr_correlator trk_result_o} {ctr_track result_i}}
+  trk_result_ready 1420 {{ctr_track result_ready_o} {ctr_correlator trk_result_ready_i}}
+  ver_job_ready 1685 {{ctr_correlator ver_job_ready_o} {ctr_scheduler ver_job_ready_i}}
+  wr_addr 1178 {{ctr_wcapture wr_addr_o} {ctr_wmem wr_addr_i}}
+  wr_data 1254 {{ctr_wcapture wr_data_o} {ctr_wmem wr_data_i}}
+  wr_valid 778 {{ctr_wcapture wr_valid_o} {ctr_wmem wr_valid_i}}
 }
 
 # For hold, a receiving unit assumes its input changes no earlier than
