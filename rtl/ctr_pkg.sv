@@ -361,13 +361,19 @@ package ctr_pkg;
   } ring_status_t;
 
   // Guard rows for a decimation ratio, the smallest g with (2g - 1) R >= 2 GUARD_SHIFT
+  // The test passes for every g from the result on, so the result is the one g
+  // that passes where g - 1 does not. Taking it as an OR of these one-hot terms
+  // keeps synthesis from building a priority chain of 26 compares.
   function automatic logic [5:0] guard_rows(input decim_t decim);
     logic [5:0] rows;
-    rows = 6'(MAX_GUARD_ROWS);
-    for (int unsigned g = 10; g < MAX_GUARD_ROWS; g++) begin
-      if (2 * GUARD_SHIFT <= (2 * g - 1) * decim && rows == 6'(MAX_GUARD_ROWS)) begin
-        rows = 6'(g);
-      end
+    logic passes;
+    logic passed_before;
+    rows = '0;
+    passed_before = 1'b0;
+    for (int unsigned g = 10; g <= MAX_GUARD_ROWS; g++) begin
+      passes = g == MAX_GUARD_ROWS || 2 * GUARD_SHIFT <= (2 * g - 1) * decim;
+      rows = rows | ((passes && !passed_before) ? 6'(g) : 6'd0);
+      passed_before = passes;
     end
     return rows;
   endfunction

@@ -210,44 +210,74 @@ clock generated at one of its own registers, so that after the clock tree
 they see the unit's own insertion delay at each corner, as the neighbouring
 units' registers would. The routed netlist is then proven equal to the
 unit's RTL by the equivalence checker. `syn/pnr_check.py` fails a unit on an
-unrouted net, a router violation, a negative setup or hold slack at either
-corner, a failed or missing equivalence result, or a report line it cannot
-read.
+unrouted net, a router violation, a negative setup, hold, recovery or
+removal slack at either corner, a failed or missing equivalence result, or a
+report line or section it cannot read. The sample ingest (`ctr_ingest`,
+which drives `s_axis_tready_o` from `rst_ni`) is laid out as a unit of its
+own, so that its reset-to-ready path is timed.
 
-Each unit was laid out alone with `make pnr UNIT=...` on 1 or 2 cores. The
-RTL column gives the commit each was laid out from and whether that unit's
-RTL is this tree's:
+Each boundary between two units has one hand-over time in the SDC. The
+driving unit must deliver its output by that time, and the receiving units
+assume the input arrives 150 ps later to allow for the wire between them.
+The output and input maxima of a boundary therefore add up to 2,322 ps (the
+period less the 50 ps uncertainty, plus the wire), and the minima (25 ps
+each) add up to the uncertainty, so the two layouts of a boundary together
+fit one period for setup and cover hold. The default time is 1,011 ps; 33
+boundaries whose paths pass through a unit in logic alone (a ready that
+follows a valid, for example) take their own time, which splits the slack
+that the port paths on both sides left in the first layouts, with 150 ps
+for the top level's abort merge. The block's own ports keep 600 ps maximum
+and 50 ps minimum delays. `rst_ni` takes the budget of a block input. Its
+paths are cut until the clock tree is built, because the reset net is
+unbuffered before placement; the step after the clock tree removes the cut
+and repairs with the reset timed, so routing and the final report check
+recovery, removal and the reset's data paths at both corners.
 
-| Unit | RTL | Cells after layout | Synthesized | Hold buffers | Area (µm²) | Macros | WC setup / hold (ps) | BC setup / hold (ps) | Router violations | Equivalence |
-|---|---|---|---|---|---|---|---|---|---|---|
-| `ctr_channelizer` | `d47c1f0`, this tree's | 323,757 | 201,191 | 109,003 | 42,729 | 4 | +171.0 / +43.4 | +1,208.6 / +15.7 | 0 | proved |
-| `ctr_correlator` | `d47c1f0`, this tree's | 221,395 | 144,840 | 68,383 | 28,487 | 0 | +543.0 / +50.9 | +900.6 / +15.5 | 0 | proved |
-| `ctr_dma` | `3fd5513`, this tree's | 11,131 | 5,818 | 3,680 | 2,481 | 4 | +223.2 / +46.1 | +889.4 / +18.4 | 0 | proved |
-| `ctr_wmem` | `11c40fb`, this tree's but for the package's `PERIOD_MAX`, which it does not use | 12,418 | 4,704 | 2,089 | 49,050 | 71 | +531.1 / +26.0 | +896.6 / +18.7 | 0 | proved |
-| `ctr_wcapture` | `e6b0d9a`, as `ctr_wmem` | 142,428 | 86,777 | 46,751 | 18,494 | 0 | +474.0 / +30.1 | +720.9 / +15.1 | 0 | proved |
-| `ctr_track` | `3fd5513`, before the held stop, the search-centre limit and the divider check | 670,464 | 343,595 | 282,791 | 93,566 | 9 | +265.7 / +22.4 | +646.6 / +5.4 | 0 | proved |
-| `ctr_regs` | `a1aeddb`, this tree's | 127,150 | 73,192 | 32,598 | 16,917 | 0 | +254.7 / +46.6 | +619.5 / +13.9 | 0 | proved |
-| `ctr_scheduler` | `11c40fb`, before the dispatch discard fix | 134,653 | 79,305 | 39,171 | 20,178 | 11 | +363.1 / +43.9 | +672.6 / +10.2 | 0 | proved |
-| `ctr_acq_engine` (whole, default build) | `d47c1f0`, this tree's | not finished | 205,565 | | | 372 | +31.5 / +20.0 after global route | | 17,249 when the router stopped, nets unrouted | not run |
+Each unit was laid out alone with `make pnr UNIT=...` on 2 or 3 cores, under
+these constraints. The RTL column gives the commit each was laid out from;
+units marked "this tree's" have the RTL of this tree.
+
+| Unit | RTL | Cells after layout | Synthesized | Hold buffers | Area (µm²) | Macros | WC setup / hold (ps) | BC setup / hold (ps) | WC recovery / removal (ps) | BC recovery / removal (ps) | Router violations | Equivalence |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `ctr_ingest` | `fb84f9b`, this tree's | 2,104 | 1,217 | 673 | 272 | 0 | +244.5 / +85.9 | +332.8 / +19.9 | +1,381.3 / +62.3 | +1,482.0 / +33.2 | 0 | proved |
+| `ctr_channelizer` | `88ee3a8`, this tree's | 328,330 | 201,199 | 110,953 | 43,057 | 4 | +212.5 / +67.0 | +349.4 / +14.7 | +486.9 / +208.0 | +1,042.3 / +102.6 | 0 | proved |
+| `ctr_correlator` | `88ee3a8`, this tree's | 224,218 | 144,794 | 70,167 | 28,679 | 0 | +162.0 / +74.2 | +346.7 / +13.5 | +740.6 / +136.8 | +1,166.7 / +64.3 | 0 | proved |
+TRACK_ROW
+| `ctr_scheduler` | `88ee3a8`, this tree's | 146,579 | 86,131 | 43,843 | 21,278 | 11 | +49.1 / +59.5 | +208.9 / +14.9 | +550.7 / +62.5 | +1,045.8 / +38.2 | 0 | proved |
+| `ctr_dma` | `88ee3a8`, this tree's | 12,542 | 5,883 | 4,835 | 2,575 | 4 | +89.3 / +53.7 | +226.7 / +16.5 | +1,305.7 / +80.5 | +1,438.0 / +39.5 | 0 | proved |
+| `ctr_regs` | `fb84f9b`, this tree's | 129,466 | 73,165 | 34,734 | 17,260 | 0 | +57.7 / +24.2 | +227.0 / +12.8 | +372.7 / +126.5 | +991.3 / +66.4 | 0 | proved |
+| `ctr_wcapture` | `fb84f9b`, this tree's | 144,924 | 87,016 | 48,259 | 18,668 | 0 | +23.5 / +58.8 | +113.3 / +17.1 | +653.4 / +66.9 | +1,122.4 / +35.1 | 0 | proved |
+| `ctr_wmem` | `fb84f9b`, this tree's | 11,637 | 4,714 | 2,227 | 49,095 | 71 | +114.8 / +36.8 | +244.3 / +21.5 | +1,263.9 / +150.9 | +1,423.1 / +75.1 | 0 | proved |
+| `ctr_acq_engine` (whole, default build) | `88ee3a8`, this tree's | not finished | 205,407 | | | 372 | -223.7 setup after global route | | | | 25,591 when the router stopped, nets unrouted | not run |
 
 Cells are counted after layout without fillers, taps and decaps. Most hold
 buffers pad paths between registers of a unit: a register that keeps its
 value through its own enable multiplexer has about 80 ps from its clock at
 the fast corner, against a hold time of 14.4 ps, the 50 ps clock
 uncertainty and the 20 ps margin of the repair. Tie cells for the reset
-pins and port buffers add the rest, so the layouts are 1.6 to 2.6 times
-their synthesized cell counts (the tracking bank 2.0 times, with 282,791
-hold buffers, 42% of its cells).
+pins and port buffers add the rest, so the layouts are 1.5 to 2.7 times
+their synthesized cell counts. TRACK_NOTE
+
+The layout under the earlier SDC (600 ps on every unit port, reset
+untimed) fails the new check: the DMA laid out that way has no recovery
+path in its final report. The 150 ps wire and abort-merge allowances are
+checked by no layout, because the whole design has not been placed, and
+`ctr_bufpool` and the abort merge of `ctr_top` lie in no laid-out unit.
+The hand-over times were derived with scripts that are not in the tree
+(`tools/README.rst`); after an RTL change at a unit port a time may need
+to be derived again, which the layout check shows as a negative port
+slack.
 
 The acquisition engine is placed without timing-driven placement
 (`syn/pnr/config.mk`), because timing-driven placement removed
 synthesis's buffer tree from one ring write-address bit to the write masks
 of its 320 ring register files (20,483 pins), which the repair did not
 rebuild, and setup then missed by 143 ns after the clock tree. Placed
-without timing it met setup and hold after global routing, but the
-detailed router stopped after four rounds with 17,249 violations. A
-registered copy of the lane select in each ring bank would take that net
-out of the layout's hands; it is not built.
+without timing it met setup and hold after global routing on an earlier
+tree, but the detailed router stopped after four rounds with 17,249
+violations then and 25,591 (mostly shorts) on this tree's RTL under the new
+constraints. A registered copy of the lane select in each ring bank would
+take that net out of the layout's hands; it is not built.
 
 The synthesized whole design passed `regs_reset` in the simulator from
 unknown values on an earlier netlist, with every control output known after
@@ -358,26 +388,20 @@ built, with its reason.
   passing run (`858af63`, with other work beside it); coverage and its two
   top-level builds are the longest steps. This tree's `.ci/run` failed
   beside other work (above) and no clean run of it is recorded.
-- `make regress` on this tree's RTL was cut short: 80 of 116 runs passed
-  and 35 default-build runs did not run (`offer_queue_overflow.default`
-  passed alone), among them `case_track_warm`, `case_lock_loss_reacquisition`,
-  `case_cold_acquisition` and the `irq_*` tests.
-- Timing: the whole design meets 450 MHz at the slow corner in synthesis
-  (+62.0 ps, `make synth` on `27ada8f`), but the aimed 10% of the period is
-  not in hand in seven units, and the synthesis report's layout estimate
-  puts the acquisition engine's ramp combine at -81.3 ps, where its pair
-  adds were built as a ripple chain. The whole design has not been placed.
-- Layout: `make pnr` has not run all nine units in one call on this tree.
-  Six units are laid out and proved on this tree's RTL (channelizer,
-  correlator, DMA, register block, window memory, window capture); the
-  tracking bank and the scheduler passed every check on RTL from before
-  this session's review fixes; the acquisition engine
-  (whole, default build) did not route (17,249 router violations when the
-  router stopped, after two attempts), so no layout of it is on this
-  tree's RTL. Hold buffers between registers make the layouts 1.6 to 2.6
-  times their synthesized size, and the fast-corner hold slack of the
-  tracking bank (+5.4 ps) and the register block (+13.9 ps) is below the
-  repair's 20 ps margin.
+REGRESS_ISSUE
+TIMING_ISSUE
+- Layout: `make pnr` has not run all ten units in one call; each was laid
+  out alone. The acquisition engine (whole, default build) did not route
+  after three attempts (25,591 router violations on this tree's RTL, and
+  -223.7 ps of setup after global routing), so no layout of it exists.
+  Fast-corner hold slack is below the repair's 20 ps margin in the tracking
+  bank (TRACK_BC_HOLD), the register block (+12.8 ps), the correlator
+  (+13.5 ps) and the channelizer (+14.7 ps), though not negative. The
+  150 ps wire and abort-merge allowances of the port budgets are checked by
+  no layout, the chain from the scheduler's `open_o` through the window
+  capture and the abort merge keeps only 10 ps beyond them, and
+  `ctr_bufpool` and the abort merge lie in no laid-out unit. The scripts
+  that derived the hand-over times are not in the tree.
 - Gate-level: no record-writing test has run to its end on the synthesized
   netlist; the simulator needs about ten hours for the shortest one.
 - `make load` at 1:1:1:1 stopped at a simulator internal fault after
@@ -411,8 +435,9 @@ built, with its reason.
   samples of the offer, so the cold-start `START_LO` limit with
   `OFFER_MARGIN` is checked by the model's self-tests only.
 - The tracking bank's bound on a held stop (37,345 cycles) is asserted in
-  simulation only, and no test drives a stop into a catch-up or a hand-off
-  search. A warm start with a centre beyond ±40 kHz is tracked from that
+  simulation only. `start_warm_latch` and the unit test
+  `track_queue_hold_stop` drive a stop into a catch-up, but no test drives
+  one into a hand-off search. A warm start with a centre beyond ±40 kHz is tracked from that
   centre, because the limit applies to acquiring channels only.
 - A capture job pushed in the cycle before a dispatch serve start is served
   in place of the search that was judged eligible; if that capture job has
@@ -433,3 +458,20 @@ built, with its reason.
 - Not every test has been run under Verilator: the unit tests and the
   top-level tests of the coverage set pass there; the other top-level tests
   have been run only in the simulator.
+- Under a slow bus a hand-off waits for any held catch-up of its channel,
+  up to 256 × 2,702 × 73 cycles (about 112 ms), and the scheduler's single
+  hand-off and its verification flow wait with it, so one client's
+  catch-up can delay every client's hand-offs (RV4-3). No test reaches it.
+- The first record of a start is not paced, so the no-loss rule of the
+  record queues holds only while each channel is started at most once per
+  window spacing of its client's channels (RV4-4). No test reaches it.
+- A catch-up's second and later tested windows need `LEAD_STEP` = 12,328
+  samples more of lead each, so that the held passes of a full queue fit
+  before the epoch. A start whose window 0 cannot settle therefore also
+  misses window 1 when that window starts less than about 12,400 samples
+  plus the settling time after the enable, and at `PERIOD_MIN` a start
+  reaches `MAX_PASSES` only from about 159 periods back. Channels spaced as
+  the scheduler's waiting bound asks are not affected.
+- A channel stopped while its offer's buffers are being reserved (RV4-8) is
+  handled by the job's moved-on flag and the value compare, but no test
+  drives a change into a reservation.
