@@ -44,6 +44,12 @@ ifeq ($(UNIT),ctr_acq_engine)
   export GPL_TIMING_DRIVEN = 0
 endif
 
+# The tracking bank's routing left 228 spacing and short violations with the
+# default seed on this RTL and none with seed 2, so its layout takes seed 2
+ifeq ($(UNIT),ctr_track)
+  export OR_SEED ?= 2
+endif
+
 # Repair every end point, with a hold margin for the change from the global
 # route estimate to extraction after detailed routing
 export TNS_END_PERCENT = 100
