@@ -172,19 +172,27 @@ not used.
 | Before the last two rounds of timing changes | -148.3 ps | 5 | 1,522,728 | 386,387 | 471 |
 | With the multiplier, channelizer and scheduler timing changes | -84.2 ps | 38 | 1,521,344 | 386,486 | 471 |
 | With the DMA pick, ring capacity and tracking constant scaling (`6f3f704`) | -3.5 ps | 1 | 1,476,080 | 414,791 | 471 |
-| This tree's RTL, with the split register-page compares (`27ada8f`) | +62.0 ps | 0 | 1,479,794 | 414,915 | 471 |
+| With the split register-page compares (`27ada8f`) | +62.0 ps | 0 | 1,479,794 | 414,915 | 471 |
+| With the record pacing and the generation flags (`88ee3a8`) | -45.3 ps | 3 | 1,485,876 | 416,063 | 471 |
+| With the window count stepped in halves (`70affc5`) | -40.3 ps | 1 | 1,486,890 | 416,325 | 471 |
+| This tree's RTL, with the guard rows as one-hot terms (`8acf12b`) | +26.3 ps | 0 | 1,486,386 | 416,145 | 471 |
 
 On this tree's RTL every end point meets the clock at the slow corner. The
-ten worst are in the acquisition engine's ramp combine (`u_combine.term_q`
-and `pair_q` to `pair_q` and `tree_value_q` of rows 6, 7, 10, 11, 12 and
-13, +62.0 to +99.5 ps) and the channelizer NCO's phase step
-(`u_nco.s2_apply_q` to `s3_phase_next_q[31]`, +77.0 ps). By unit the worst
-slack is: acquisition engine +62.0, channelizer +77.0, tracking bank
-+101.1, DMA +118.2, scheduler +122.2, correlator +144.8, window capture
-+158.8, register block +316.9 ps. The 10% of the period aimed at (222 ps)
-is not in hand in seven units. The synthesis report's layout estimate, which
-adds wire load and clock latency, puts the combine's path at -81.3 ps: its
-32-bit pair adds were built as a ripple chain of full-adder cells.
+worst are in the acquisition engine's ramp combine (`u_combine.term_q` to
+`pair_q`, +26.3 ps), and by unit the worst slack is: acquisition engine
++26.3, channelizer +100.9, correlator +110.7, scheduler +142.0, window
+capture +172.2, tracking bank +199.8, DMA +202.1, register block +275.1
+ps. The 10% of the period aimed at (222 ps) is not in hand in six units.
+The synthesis report's layout estimate, which adds wire load and clock
+latency, puts the channelizer NCO's phase step (`u_nco.s2_apply_q` to
+`s3_phase_next_q[31]`, built as a ripple of full-adder cells) at -12.3 ps.
+
+The record pacing added a hold flag to the tracking bank's tokens, and the
+next whole run failed in the propagation's second stage (`tok_q[1]` to
+`tok_q[2]`). Stepping the window count in two 16-bit halves moved the worst
+path to the guard-row function of the same stage, which synthesis had built
+as a chain of 26 prioritized compares; written as an OR of one-hot interval
+terms, with the same rows for every 9-bit decimation, it meets the clock.
 
 The changes since the -84.2 ps run: the tracking bank scales by its two
 constants (Doppler and record rate) with shift-and-add rows at the old
@@ -239,16 +247,16 @@ units marked "this tree's" have the RTL of this tree.
 
 | Unit | RTL | Cells after layout | Synthesized | Hold buffers | Area (µm²) | Macros | WC setup / hold (ps) | BC setup / hold (ps) | WC recovery / removal (ps) | BC recovery / removal (ps) | Router violations | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `ctr_ingest` | `fb84f9b`, this tree's | 2,104 | 1,217 | 673 | 272 | 0 | +244.5 / +85.9 | +332.8 / +19.9 | +1,381.3 / +62.3 | +1,482.0 / +33.2 | 0 | proved |
-| `ctr_channelizer` | `88ee3a8`, this tree's | 328,330 | 201,199 | 110,953 | 43,057 | 4 | +212.5 / +67.0 | +349.4 / +14.7 | +486.9 / +208.0 | +1,042.3 / +102.6 | 0 | proved |
-| `ctr_correlator` | `88ee3a8`, this tree's | 224,218 | 144,794 | 70,167 | 28,679 | 0 | +162.0 / +74.2 | +346.7 / +13.5 | +740.6 / +136.8 | +1,166.7 / +64.3 | 0 | proved |
-TRACK_ROW
-| `ctr_scheduler` | `88ee3a8`, this tree's | 146,579 | 86,131 | 43,843 | 21,278 | 11 | +49.1 / +59.5 | +208.9 / +14.9 | +550.7 / +62.5 | +1,045.8 / +38.2 | 0 | proved |
-| `ctr_dma` | `88ee3a8`, this tree's | 12,542 | 5,883 | 4,835 | 2,575 | 4 | +89.3 / +53.7 | +226.7 / +16.5 | +1,305.7 / +80.5 | +1,438.0 / +39.5 | 0 | proved |
-| `ctr_regs` | `fb84f9b`, this tree's | 129,466 | 73,165 | 34,734 | 17,260 | 0 | +57.7 / +24.2 | +227.0 / +12.8 | +372.7 / +126.5 | +991.3 / +66.4 | 0 | proved |
-| `ctr_wcapture` | `fb84f9b`, this tree's | 144,924 | 87,016 | 48,259 | 18,668 | 0 | +23.5 / +58.8 | +113.3 / +17.1 | +653.4 / +66.9 | +1,122.4 / +35.1 | 0 | proved |
-| `ctr_wmem` | `fb84f9b`, this tree's | 11,637 | 4,714 | 2,227 | 49,095 | 71 | +114.8 / +36.8 | +244.3 / +21.5 | +1,263.9 / +150.9 | +1,423.1 / +75.1 | 0 | proved |
-| `ctr_acq_engine` (whole, default build) | `88ee3a8`, this tree's | not finished | 205,407 | | | 372 | -223.7 setup after global route | | | | 25,591 when the router stopped, nets unrouted | not run |
+| `ctr_ingest` | `fb84f9b`, as `ctr_channelizer` | 2,104 | 1,217 | 673 | 272 | 0 | +244.5 / +85.9 | +332.8 / +19.9 | +1,381.3 / +62.3 | +1,482.0 / +33.2 | 0 | proved |
+| `ctr_channelizer` | `88ee3a8`, this tree's but for the package's `guard_rows`, which it does not use | 328,330 | 201,199 | 110,953 | 43,057 | 4 | +212.5 / +67.0 | +349.4 / +14.7 | +486.9 / +208.0 | +1,042.3 / +102.6 | 0 | proved |
+| `ctr_correlator` | `88ee3a8`, this tree's but for the package's `guard_rows`, which it does not use | 224,218 | 144,794 | 70,167 | 28,679 | 0 | +162.0 / +74.2 | +346.7 / +13.5 | +740.6 / +136.8 | +1,166.7 / +64.3 | 0 | proved |
+| `ctr_track` | `8acf12b`, this tree's (routing seed 2) | 707,129 | 695,051 | 299,389 | 99,079 | 9 | +87.7 / +36.1 | +178.5 / +7.3 | +279.9 / +242.6 | +953.7 / +118.4 | 0 | proved |
+| `ctr_scheduler` | `8acf12b`, this tree's | 146,774 | 86,041 | 43,569 | 21,252 | 11 | +104.3 / +61.6 | +227.9 / +13.0 | +362.9 / +130.2 | +970.2 / +66.1 | 0 | proved |
+| `ctr_dma` | `88ee3a8`, this tree's but for the package's `guard_rows`, which it does not use | 12,542 | 5,883 | 4,835 | 2,575 | 4 | +89.3 / +53.7 | +226.7 / +16.5 | +1,305.7 / +80.5 | +1,438.0 / +39.5 | 0 | proved |
+| `ctr_regs` | `fb84f9b`, as `ctr_channelizer` | 129,466 | 73,165 | 34,734 | 17,260 | 0 | +57.7 / +24.2 | +227.0 / +12.8 | +372.7 / +126.5 | +991.3 / +66.4 | 0 | proved |
+| `ctr_wcapture` | `fb84f9b`, as `ctr_channelizer` | 144,924 | 87,016 | 48,259 | 18,668 | 0 | +23.5 / +58.8 | +113.3 / +17.1 | +653.4 / +66.9 | +1,122.4 / +35.1 | 0 | proved |
+| `ctr_wmem` | `fb84f9b`, as `ctr_channelizer` | 11,637 | 4,714 | 2,227 | 49,095 | 71 | +114.8 / +36.8 | +244.3 / +21.5 | +1,263.9 / +150.9 | +1,423.1 / +75.1 | 0 | proved |
+| `ctr_acq_engine` (whole, default build) | `88ee3a8`, as `ctr_channelizer` | not finished | 205,407 | | | 372 | -223.7 setup after global route | | | | 25,591 when the router stopped, nets unrouted | not run |
 
 Cells are counted after layout without fillers, taps and decaps. Most hold
 buffers pad paths between registers of a unit: a register that keeps its
@@ -256,7 +264,15 @@ value through its own enable multiplexer has about 80 ps from its clock at
 the fast corner, against a hold time of 14.4 ps, the 50 ps clock
 uncertainty and the 20 ps margin of the repair. Tie cells for the reset
 pins and port buffers add the rest, so the layouts are 1.5 to 2.7 times
-their synthesized cell counts. TRACK_NOTE
+their synthesized cell counts.
+The tracking bank's synthesized netlist holds 333,795 cells that drive
+nothing, mostly token register bits that the pipeline carries but no later
+stage reads and that synthesis keeps for the equivalence check; the
+floorplan removes them. With the default routing seed its layout on this
+RTL left 228 router violations (spacing and shorts), and with seed 2
+none, so `syn/pnr/config.mk` gives it seed 2. The router also reported 3
+violations among cells that its violation report does not count, and these
+were not examined.
 
 The layout under the earlier SDC (600 ps on every unit port, reset
 untimed) fails the new check: the DMA laid out that way has no recovery
@@ -321,52 +337,28 @@ their arguments, given in the table (the two waivers).
 
 ### CI time and regression
 
-The last `.ci/run` that passed was on a clean clone of commit `858af63`,
-with an empty home, on the 8-core machine (`JOBS=8`): 68 minutes (4,084 s)
-while a regression on 4 jobs and a unit layout on 2 cores ran beside it.
-Steps, wall and CPU seconds: lint 66 / 73, elab 13 / 10, model self-tests
-48 / 28, proofs 110 / 370; the 129 unit and CI-set simulations 1,087 /
-6,890, the six mutant proofs 793 / 439 and the two top-level coverage
-builds 1,906 / 1,119 (side by side); then coverage 2,057 / 11,048 and the
-deliberate faults 228 / 225. The whole run used 337 CPU minutes. That
-tree's CI run on the CI machine then failed when the disk filled in the
-coverage step, which is why the runners now delete what no queued run
-reads (`tools/README.rst`).
+`.ci/run` ran on a clean clone of commit `83461b2`, which has this tree's
+RTL, with an empty home and `JOBS=6` on the 8-core machine, beside a layout
+of the tracking bank on 3 cores: 33 minutes (1,980 s) and 195 CPU minutes,
+passed. Steps, wall and CPU seconds: lint 27 / 46, elab 3 / 4, model
+self-tests 16 / 12, proofs 68 / 195; the 151 unit and CI-set simulations
+624 / 4,293, the six mutant proofs 331 / 256 and the two top-level coverage
+builds 801 / 573 (side by side); then coverage 1,109 / 6,240 and the
+deliberate faults 67 / 105 (22 killed, 6 proved equivalent, 2 waived). All
+RTL files together reach 99.2% of lines and 98.5% of branches. The commits
+after `83461b2` change only the tracking bank's routing seed and the
+documents. An earlier run on `31ddefe`, before the last two RTL changes,
+also passed (1,977 s). The two-core time was not measured this session.
 
-On this session's tree, `.ci/run` ran on a clean clone of commit `3998233`
-with an empty home and `JOBS=8`, beside a regression on 6 jobs, a
-whole-design synthesis, three layouts and a load run (load average 10 to
-51). It took 117 minutes (7,009 s) and 381 CPU minutes and failed. Steps,
-wall and CPU seconds: lint 134 / 73, elab 19 / 7, model self-tests 101 /
-27, proofs 255 / 402; the 136 unit and CI-set simulations 5,131 / 10,625,
-the six mutant proofs 1,621 / 445 (all proved, the tracking bank's in
-1,125 s) and the two top-level coverage builds 4,145 / 1,236; coverage
-1,621 / 9,781 and the deliberate faults 323 / 258 (22 killed, 6 proved
-equivalent, 2 waived). Of the 136 simulations 131 passed.
-`period_max_collection.default` failed on its own expectation, which
-predated the search-centre limit and was then corrected (it passes on this
-tree). `sched_reserve.default`, `sched_moved.default`,
-`sample_count_wrap.reduced` and `offer_queue_overflow.reduced` ran into
-their wall-clock limits after simulator internal-fault restarts on the
-loaded machine; each passed when run again on this tree's RTL. Coverage
-missed its target only on `ctr_track_update.sv`, whose new constant-digit
-functions run only during elaboration; with their exclusions the report
-rebuilt from that run's data meets the target (98.1% of lines and 95.4% of
-branches in that file). The largest `build` folder sampled every 30
-seconds was 3.9 GB. No clean `.ci/run` of this tree has been recorded.
-
-`make regress` (every top-level test on both builds, 116 runs) ran on a
-clean clone of this tree's RTL (`27ada8f`, then the same RTL at `0f35fba`
-with the corrected `period_max_collection`). It was cut short to give the
-machine to the CI run and the layouts. 80 of the 116 runs passed, among
-them `case_combine_edge_rows.default` and
-`case_handoff_behind_engine_job.default`, whose expected records changed
-with the held continuations, and every reduced-build run. The one failure,
-`period_max_collection.default` on its expectation from before the
-search-centre limit, passed with the corrected test.
-`offer_queue_overflow.default` passed in a separate run. The
-other 35, the default build of most directed tests and of 13 model cases,
-did not run on this tree.
+`make regress` (every top-level test on both builds, 122 runs) ran on a
+clean clone of commit `70114cd`, whose RTL is this tree's but for the two
+changes of the same function named above: 107 passed and 14 failed. The 14
+failures were the five model cases whose catch-up windows the model still
+predicted with the old `LEAD_STEP`, `case_catch_up_after_result.default`
+for the same reason, and the generation tests, which read the start's
+generation after a fixed 200 cycles that the specification does not
+promise. After the model and the tests were corrected, all 23 runs of those
+tests and of the new start tests passed on commit `29d239f` (same RTL).
 
 ## Known issues
 
@@ -388,14 +380,24 @@ built, with its reason.
   passing run (`858af63`, with other work beside it); coverage and its two
   top-level builds are the longest steps. This tree's `.ci/run` failed
   beside other work (above) and no clean run of it is recorded.
-REGRESS_ISSUE
-TIMING_ISSUE
+- `make regress` ran on the RTL of commit `70114cd` (with the corrected
+  model and tests for its 14 failures on `29d239f`). The two later RTL
+  changes, the window count stepped in halves and the guard rows as one-hot
+  terms, keep the same functions (the guard rows were compared over every
+  decimation); after them the unit tests of the tracking bank, scheduler
+  and acquisition engine (90 runs) and `.ci/run` passed, but the whole
+  regression was not run again.
+- Timing: the whole design meets 450 MHz at the slow corner in synthesis
+  (+26.3 ps, `make synth` on `8acf12b`), but the aimed 10% of the period is
+  not in hand in six units, and the synthesis report's layout estimate puts
+  the channelizer NCO's phase step at -12.3 ps. The whole design has not
+  been placed.
 - Layout: `make pnr` has not run all ten units in one call; each was laid
   out alone. The acquisition engine (whole, default build) did not route
   after three attempts (25,591 router violations on this tree's RTL, and
   -223.7 ps of setup after global routing), so no layout of it exists.
   Fast-corner hold slack is below the repair's 20 ps margin in the tracking
-  bank (TRACK_BC_HOLD), the register block (+12.8 ps), the correlator
+  bank (+7.3 ps), the register block (+12.8 ps), the correlator
   (+13.5 ps) and the channelizer (+14.7 ps), though not negative. The
   150 ps wire and abort-merge allowances of the port budgets are checked by
   no layout, the chain from the scheduler's `open_o` through the window
