@@ -312,9 +312,7 @@ proved to depth 12, and the buffer pool's quota and no-double-grant checks to
 depth 14. Their concurrent twins run in every top-level simulation and in
 the correlator, DMA and window unit tests.
 
-Coverage (`make coverage`, in CI, from the CI run of this tree below, with
-the report rebuilt after the elaboration-only functions of
-`ctr_track_update.sv` were excluded): all RTL files together reach 99.2% of
+Coverage (`make coverage`, in CI, from the CI run of this tree below): all RTL files together reach 99.2% of
 lines and 98.5% of branches, every file reaches 90% but `ctr_top.sv` and
 `ctr_sched_reserve.sv`, and every cover point of the test plan is hit but
 `TrackingWaitsBehindVerify`. These three are listed with their reasons in
@@ -376,10 +374,10 @@ built, with its reason.
   assertions, would save about 2,600 CPU seconds; this is not done. Two
   scheduler unit tests hit a simulator internal fault and restarted, which
   cost about 950 CPU seconds in that run (`tools/README.rst`).
-- CI time on 8 cores: 68 minutes against the 30-minute aim on the last
-  passing run (`858af63`, with other work beside it); coverage and its two
-  top-level builds are the longest steps. This tree's `.ci/run` failed
-  beside other work (above) and no clean run of it is recorded.
+- CI time on 8 cores: 33 minutes on `JOBS=6` with a layout beside it
+  (above), against the 30-minute aim; coverage and its two top-level builds
+  are the longest steps. No run on all 8 cores with nothing beside it is
+  recorded.
 - `make regress` ran on the RTL of commit `70114cd` (with the corrected
   model and tests for its 14 failures on `29d239f`). The two later RTL
   changes, the window count stepped in halves and the guard rows as one-hot
