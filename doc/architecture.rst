@@ -176,7 +176,9 @@ Records
 ``record_valid_i`` of the DMA is always accepted. A record is queued for its
 client, or dropped and counted when the client's queue is full, its ring is
 full, disabled, or stopped by a bus error. The DMA shows on
-``record_queue_empty_o`` which client queues are empty, and the tracking bank
-holds a channel's next window that cannot settle while the owner's queue is
-not empty, for at most ``HOLD_MAX`` passes (see "Windows that cannot settle"
-in the tracking chapter).
+``record_queued_o`` which channels have a record in each client's queue. The
+tracking bank holds a channel's next window that cannot settle while the
+channel has a record in its owner's queue, for at most ``HOLD_MAX`` passes,
+and stops a channel with a window outstanding only when it has none there
+(see "Windows that cannot settle" and "Enable and disable" in the tracking
+chapter).

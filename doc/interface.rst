@@ -496,8 +496,9 @@ Offsets are from the channel window ``0x400 + 64 * n`` of the owner's page.
        tracking bank samples enable and warm in the cycle in which it takes
        the start. That is the cycle after the write, or later while an
        earlier stop of the channel is pending, by up to the stop bound of
-       the tracking bank chapter (37,345 cycles) plus the time until the
-       aborted window's record. A later write applies to the next start.
+       the tracking bank chapter (496,624 cycles under the bus bound of
+       "Rings and the DMA") plus the time until the aborted window's
+       record. A later write applies to the next start.
        Reset 0.
    * - ``0x04``
      - ``STATUS``
@@ -730,13 +731,21 @@ cycle it leaves the tracking bank, its client's ring is disabled or stopped,
 or the ring's occupancy counting queued and outstanding records (the records
 accepted since the ring was enabled, less ``TAIL``) equals the ring size, or
 the client's queue is full. The DMA never stalls the record port of the
-tracking bank. The bank tests a channel's next window that cannot settle only
-while the owner's queue is empty (``record_queue_empty_o`` of the DMA, one bit
-per client, registered from the queue's count), or after ``HOLD_MAX`` held
-passes (see "Windows that cannot settle" in the tracking bank chapter). The
-pacing reads only the channel's own client's queue, so one client's ring can
-never delay another client's records, and the records themselves do not
-depend on the bus.
+tracking bank. The DMA shows which channels have a record in each client's
+queue on ``record_queued_o``, one bit per client and channel. A bit is set
+in the cycle after a record of the channel is accepted into that queue and
+cleared in the cycle after the channel's last record there leaves it, or
+when the queue is emptied by a disable or a bus error. The tracking bank
+writes a record of a channel only while the channel's bit for its owner is
+low, apart from the record of a correlator result, which comes a window
+spacing after the channel's previous record. It holds the next window that
+cannot settle, for at most ``HOLD_MAX`` passes (see "Windows that cannot
+settle" in the tracking bank chapter), and it stops a channel that has a
+window outstanding only while the bit is low (see "Enable and disable" in the
+tracking bank chapter). The
+pacing reads only the channel's own bit in its own client's queue, so one
+client's ring never delays another client's records, and the epochs, windows
+and records of a channel that is not stopped do not depend on the bus.
 A SLVERR or DECERR response stops the client's ring and sets
 ``RING_STATUS[2]`` and the bus-error interrupt. In that cycle the record of
 the failed burst, the records still outstanding behind it, the queued records
@@ -754,8 +763,7 @@ chooses the burst, so the last beat is accepted within 2 + 4 × 513 - 1 =
 2,053 cycles and the next burst is chosen at most 2,054 cycles after the
 previous one. A record that enters a queue holding no other record waits at
 most for the burst in progress and one burst of each other client, so its
-own burst is chosen within 4 × 2,054 - 1 = 8,215 cycles of the record, and
-``record_queue_empty_o`` is high again 2 cycles later, within 8,217 cycles.
+own burst is chosen within 4 × 2,054 - 1 = 8,215 cycles of the record.
 The limit of 4 outstanding bursts does not lengthen this wait. A client with
 4 outstanding bursts chose the oldest of them before at least three others,
 so its last beat came at least 13 cycles before the record, its response
@@ -763,26 +771,21 @@ comes within 2,035 cycles of the record, and the client is then chosen within
 three more bursts, within 8,197 cycles of the record. Each further record
 ahead of it in the queue adds up to 4 × 2,054 = 8,216 cycles, so a record with
 23 others ahead of it is chosen, and so leaves the queue, within
-8,215 + 23 × 8,216 = 197,183 cycles of the record. The holds of a window in
-the tracking bank end 47 + 73 × 2,701 = 197,220 cycles after the channel's
-previous record.
+8,215 + 23 × 8,216 = 197,183 cycles of the record. Its bit of
+``record_queued_o`` falls a cycle later, and the tracking bank, which
+registers the bit of each channel's owner, sees it within 197,185 cycles of
+the record. The holds of a window in the tracking bank end
+47 + 73 × 2,701 = 197,220 cycles after the channel's previous record.
 
 No record of a ring whose occupancy stays below its size is lost while the
-bus keeps this bound, the records of windows that cannot settle included.
-Every channel has at most one record in its client's queue, apart from the
-record that a pending stop lets a held pass write. A record of a window that
-cannot settle after the first pass of a result or a start is written only
-when the queue is empty or after ``HOLD_MAX`` holds, and in both cases the
-channel's previous record has left, while a channel's other records are a
-window spacing apart. Apart from such a stop, a queue therefore holds at most
-one record of each of the client's channels, 24 in all, and no record waits
-behind more than 23 others. The tracking
-bank does not pace starts, so this holds only while each channel is started
-at most once per window spacing of the client's channels. A hold can still
-run out, when records of other channels enter the queue after the channel's
-own record, and the window is then tested with the channel's record already
-gone. Records reach the bus in the order the tracking bank emits them, per
-client.
+bus keeps this bound, the records of windows that cannot settle and of
+stopped channels included. A record other than a correlator result's enters
+a client's queue only while no record of its channel is in that queue. A
+result's record comes at least a window spacing after the channel's previous
+record, which is longer than a record stays queued under the bound. A queue
+therefore holds at most one record of each channel, 24 in all, also when
+channels change owner, and no record waits behind more than 23 others.
+Records reach the bus in the order the tracking bank emits them, per client.
 
 When a ring is disabled, the DMA issues no new bursts for it, drops and
 counts the queued records, and waits for the outstanding responses. The ring

@@ -72,9 +72,10 @@ Ports
    * - ``lock_lost_valid_o``, ``lock_lost_channel_o``
      - out
      - Loss of lock of a channel, one cycle
-   * - ``record_queue_empty_i``
+   * - ``record_queued_i``
      - in
-     - The DMA's record queue of each client is empty, one bit per client
+     - A record of the channel is in the DMA's record queue of the client, one
+       bit per client and channel
 
 Notation
 --------
@@ -581,7 +582,7 @@ takes 73 cycles, and a window is tested after at most ``HOLD_MAX`` held
 passes, so a tested window takes at most 2,702 × 73 = 197,246 cycles, less
 than the 197,248 cycles by which the epoch moves. The epochs, and with them
 the windows that are opened and the records, therefore do not depend on the
-bus, except where a stop ends a catch-up. ``LEAD_STEP`` matters only from the
+bus, except where a stop ends a catch-up or waits for its channel's record. ``LEAD_STEP`` matters only from the
 second tested window of a catch-up (*p* ≥ 1), so a channel whose windows are
 spaced as the scheduler's waiting bound asks is not affected by it.
 
@@ -717,28 +718,25 @@ did not try to measure it. The flags of a hand-off or a new configuration go
 to the window that is opened.
 
 The bank tests a further window of channel *c* only while
-``record_queue_empty_i[chan_owner_i[c]]`` is high in the cycle in which the
+``record_queued_i[chan_owner_i[c]][c]`` is low in the cycle in which the
 previous pass leaves the datapath, 47 cycles after that pass's record, or
 once ``HOLD_MAX`` passes have been held for that window. Otherwise the next
 pass is held: it tests no window, writes no record and changes no channel
 state, and the channel passes through the datapath again 73 cycles later.
 The first pass of a result or a start is never held, and neither is a pass
 of a hand-off search. The holds of a window end 47 + 73 × 2,701 = 197,220
-cycles after the record, later than a record with 23 others ahead of it in
-its client's queue can wait under the bus bound (see "Rings and the DMA" in
-the interface chapter). A channel therefore has at most one of these
-records in its client's record queue at a time, and the pace of a channel
-depends only on its own client's ring. A window whose holds run out is
-tested anyway. Under the bus bound that happens only when records of other
-channels entered the queue after the channel's own record, which has then
-left.
+cycles after the record, later than the record can stay in its client's
+queue under the bus bound, where at most 23 records are ahead of it (see
+"Rings and the DMA" in the interface chapter). A window whose holds run out
+is therefore tested with the channel's record still queued only when the bus
+breaks that bound.
 
-When a stop of the channel is pending in the cycle in which a pass would be
-held, the pass is not held. It writes the record of the window that the last
-tested pass found unsettled, tests no further window and ends the catch-up.
-The channel is left with no window outstanding, and the stop is then taken
-without an abort. That record does not wait for the queue to empty, which
-happens to at most one record of each channel.
+A pending stop does not end a hold. When the holds of a window end while a
+stop of the channel is pending, the next pass writes the record of the
+window that the last tested pass found unsettled, tests no further window
+and ends the catch-up. The channel is left with no window outstanding, and
+the stop is then taken without an abort. A pass that is not held goes on
+testing windows while a stop is pending, as it would without the stop.
 
 The NCO latch of a window refers to input sample ``nco.sample_time``, the
 sample that completed the window's first decimated output, and not to the
@@ -781,7 +779,9 @@ Hand-off
 
 A hand-off for channel *c* is discarded, with ``handoff_ack_o.accepted`` = 0
 and ``seq`` = 0, when the channel is not running, is not acquiring, has a
-hand-off pending, or ``handoff_i.generation`` differs from its generation.
+hand-off pending, or ``handoff_i.generation`` differs from its generation. It
+is also discarded when it reaches the head of its stream while the channel's
+catch-up is on a held pass (see "Order of inputs").
 
 Otherwise the bank looks for the first window after the outstanding one
 whose predicted start is at least *H* = ``handoff_time`` + ``EPOCH`` +
@@ -848,7 +848,10 @@ Otherwise it cannot settle and yields its miss record with sequence number
 window that is opened has the next free sequence number.
 
 A channel is stopped when ``chan_cfg_i[c].enable`` is low and the channel is
-running. The generation changes, the lock state becomes ``LOCK_ACQUIRING``, a
+running. A channel with a window outstanding is stopped only while
+``record_queued_i[chan_owner_i[c]][c]`` is low, so the outstanding window's
+record never enters the queue beside an earlier record of the channel. The
+generation changes, the lock state becomes ``LOCK_ACQUIRING``, a
 pending hand-off is dropped, and if a window is outstanding
 ``abort_valid_o`` is pulsed for slot *c*. The outstanding window still yields
 its one record, with ``MISS_ABORTED`` when the abort reached it before it
@@ -862,13 +865,15 @@ own input has left. So a CTRL write of 0 followed by a write of 1 always gives
 one stop, with its abort and generation change, and then a new start after
 the aborted window's record. A pending stop waits for the channel's input in
 the datapath, for at most one result and two hand-offs of the channel that
-reach the head of their streams first, and for the inputs of the other
-channels ahead of it in the order below. No pass is held while a stop is
-pending, and a pass that would be held ends the channel's catch-up instead
-(see "Windows that cannot settle"), so holds do not lengthen this wait. The
-stop leaves the datapath within
-(``MAX_PASSES`` + 2 ``HANDOFF_PASSES`` + 2)(73 + 24) = 37,345 cycles of the
-first low cycle, and an assertion in the bank checks this bound.
+reach the head of their streams first, for the inputs of the other
+channels ahead of it in the order below, for at most one run of held passes
+(see "Windows that cannot settle") and, with a window outstanding, for the
+channel's last record to leave its queue. Under the bus bound that record
+has left, and the bank has seen it, within 197,185 cycles. The stop
+therefore leaves the datapath within
+(``MAX_PASSES`` + ``HOLD_MAX`` + 2 ``HANDOFF_PASSES`` + 3)(73 + 24) +
+197,185 = 496,624 cycles of the first low cycle, and an assertion in the bank
+checks this bound.
 
 Order of inputs
 ---------------
@@ -884,11 +889,16 @@ The datapath takes at most one input per cycle, in this priority:
 
 An input is taken only if no other input of its channel is in the datapath,
 so two updates of one channel never overlap. A held result or hand-off stalls
-its stream until the channel's earlier input has left. A catch-up with held
-passes keeps its channel in the datapath for up to
-(``MAX_PASSES`` + 1)(``HOLD_MAX`` + 1) × 73 = 50,494,976 cycles, so a hand-off
-of that channel can wait that long at the head of its stream. The chosen
-input is registered before the channel state is read. The datapath accepts an input in
+its stream until the channel's earlier input has left. The exception is a
+hand-off that reaches the head of its stream while its channel's catch-up is
+on a held pass. It is taken at once, changes no channel state and is
+discarded (see "Hand-off"), so no hand-off waits for a held catch-up. A
+hand-off otherwise waits for at most the passes of a catch-up that are not
+held, the first pass and a closing pass included, that is
+(``MAX_PASSES`` + 2)(73 + 24) = 24,929 cycles, and is answered 74 cycles
+after it is taken. A result never waits for a catch-up, because a channel in
+a catch-up has no window outstanding. The chosen input is registered before
+the channel state is read. The datapath accepts an input in
 every cycle, so its initiation interval is one cycle, and its latency is
 fixed:
 
