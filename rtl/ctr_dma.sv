@@ -5,32 +5,32 @@
 module ctr_dma
   import ctr_pkg::*;
 (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic                           record_valid_i,
-    input  client_t                        record_client_i,
-    input  record_t                        record_i,
-    input  ring_cfg_t    [NUM_CLIENTS-1:0] ring_cfg_i,
-    output ring_status_t [NUM_CLIENTS-1:0] ring_status_o,
-    output logic         [NUM_CLIENTS-1:0] record_queue_empty_o,
-    output logic                           m_axi_awvalid_o,
-    input  logic                           m_axi_awready_i,
-    output logic         [   AXI_ID_W-1:0] m_axi_awid_o,
-    output logic         [ AXI_ADDR_W-1:0] m_axi_awaddr_o,
-    output logic         [            7:0] m_axi_awlen_o,
-    output logic         [            2:0] m_axi_awsize_o,
-    output logic         [            1:0] m_axi_awburst_o,
-    output logic         [            3:0] m_axi_awcache_o,
-    output logic         [            2:0] m_axi_awprot_o,
-    output logic                           m_axi_wvalid_o,
-    input  logic                           m_axi_wready_i,
-    output logic         [ AXI_DATA_W-1:0] m_axi_wdata_o,
-    output logic         [            7:0] m_axi_wstrb_o,
-    output logic                           m_axi_wlast_o,
-    input  logic                           m_axi_bvalid_i,
-    output logic                           m_axi_bready_o,
-    input  logic         [   AXI_ID_W-1:0] m_axi_bid_i,
-    input  logic         [            1:0] m_axi_bresp_i
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    input  logic                                             record_valid_i,
+    input  client_t                                          record_client_i,
+    input  record_t                                          record_i,
+    input  ring_cfg_t    [NUM_CLIENTS-1:0]                   ring_cfg_i,
+    output ring_status_t [NUM_CLIENTS-1:0]                   ring_status_o,
+    output logic         [NUM_CLIENTS-1:0][NUM_CHANNELS-1:0] record_queued_o,
+    output logic                                             m_axi_awvalid_o,
+    input  logic                                             m_axi_awready_i,
+    output logic         [   AXI_ID_W-1:0]                   m_axi_awid_o,
+    output logic         [ AXI_ADDR_W-1:0]                   m_axi_awaddr_o,
+    output logic         [            7:0]                   m_axi_awlen_o,
+    output logic         [            2:0]                   m_axi_awsize_o,
+    output logic         [            1:0]                   m_axi_awburst_o,
+    output logic         [            3:0]                   m_axi_awcache_o,
+    output logic         [            2:0]                   m_axi_awprot_o,
+    output logic                                             m_axi_wvalid_o,
+    input  logic                                             m_axi_wready_i,
+    output logic         [ AXI_DATA_W-1:0]                   m_axi_wdata_o,
+    output logic         [            7:0]                   m_axi_wstrb_o,
+    output logic                                             m_axi_wlast_o,
+    input  logic                                             m_axi_bvalid_i,
+    output logic                                             m_axi_bready_o,
+    input  logic         [   AXI_ID_W-1:0]                   m_axi_bid_i,
+    input  logic         [            1:0]                   m_axi_bresp_i
 );
 
   localparam int unsigned QUEUE_PTR_W = $clog2(RECORD_QUEUE_DEPTH);
@@ -46,7 +46,6 @@ module ctr_dma
   logic [NUM_CLIENTS-1:0] accept;
   logic [NUM_CLIENTS-1:0] eligible;
   logic [NUM_CLIENTS-1:0] pending;
-  logic [NUM_CLIENTS-1:0] queue_empty;
   logic [NUM_CLIENTS-1:0] issue;
   logic [NUM_CLIENTS-1:0] response;
   logic [NUM_CLIENTS-1:0][QUEUE_PTR_W-1:0] write_ptr;
@@ -96,27 +95,19 @@ module ctr_dma
         .size_log2_i     (ring_cfg_i[c].size_log2),
         .tail_i          (ring_cfg_i[c].tail),
         .push_i          (push[c]),
+        .push_channel_i  (record_i.channel),
         .accept_o        (accept[c]),
         .write_ptr_o     (write_ptr[c]),
         .read_ptr_o      (read_ptr[c]),
         .eligible_o      (eligible[c]),
         .pending_o       (pending[c]),
-        .queue_empty_o   (queue_empty[c]),
+        .chan_queued_o   (record_queued_o[c]),
         .issue_i         (issue[c]),
         .issue_index_o   (issue_index[c]),
         .response_i      (response[c]),
         .response_error_i(response_error),
         .status_o        (ring_status_o[c])
     );
-  end
-
-  // Tell the tracking bank which record queues are empty
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      record_queue_empty_o <= '1;
-    end else begin
-      record_queue_empty_o <= queue_empty;
-    end
   end
 
   // Pick the next client after the last one served

@@ -14,12 +14,13 @@ module ctr_dma_ring
     input  logic         [             4:0] size_log2_i,
     input  logic         [            31:0] tail_i,
     input  logic                            push_i,
+    input  channel_t                        push_channel_i,
     output logic                            accept_o,
     output logic         [ QUEUE_PTR_W-1:0] write_ptr_o,
     output logic         [ QUEUE_PTR_W-1:0] read_ptr_o,
     output logic                            eligible_o,
     output logic                            pending_o,
-    output logic                            queue_empty_o,
+    output logic         [NUM_CHANNELS-1:0] chan_queued_o,
     input  logic                            issue_i,
     output logic         [RING_INDEX_W-1:0] issue_index_o,
     input  logic                            response_i,
@@ -107,6 +108,35 @@ module ctr_dma_ring
     end
   end
 
+  // Mark the channels with a record in the queue
+  // Each channel keeps the entry of its newest record, and its mark clears when
+  // the read pointer takes that entry, so older records of the channel need no
+  // entry of their own.
+  logic [NUM_CHANNELS-1:0] chan_queued_q;
+  logic [NUM_CHANNELS-1:0][QUEUE_PTR_W-1:0] chan_entry_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chan_queued_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (accept_o && push_channel_i == channel_t'(c)) begin
+          chan_queued_q[c] <= 1'b1;
+        end else if (flush || (issue_i && chan_entry_q[c] == read_ptr_q)) begin
+          chan_queued_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (accept_o && push_channel_i == channel_t'(c)) begin
+        chan_entry_q[c] <= write_ptr_q;
+      end
+    end
+  end
+
   // Track bursts and ring pointers
   // Synthesis folds a conditional increment into a carry chain that starts at
   // the late condition, so the 32-bit counters step in two 16-bit halves.
@@ -161,7 +191,7 @@ module ctr_dma_ring
     end
   end
 
-  assign queue_empty_o = queued_q == '0;
+  assign chan_queued_o = chan_queued_q;
   assign write_ptr_o = write_ptr_q;
   assign read_ptr_o = read_ptr_q;
   assign issue_index_o = RING_INDEX_W'(head_q) + RING_INDEX_W'(outstanding_q);
@@ -186,6 +216,8 @@ module ctr_dma_ring
   `CTR_ASSERT(
       ReservedCoversHead,
       enable_i && enable_q && !stopped_q |-> reserved_q + 32'(accept_q) - head_q == 32'(queued_q) + 32'(outstanding_q))
+  `CTR_ASSERT(EmptyQueueNoChannel, queued_q == '0 |-> chan_queued_q == '0)
+  `CTR_ASSERT(PushChannelRange, push_i |-> 32'(push_channel_i) < NUM_CHANNELS)
   `CTR_ASSERT_KNOWN(StatusKnown, status_o)
   // verilator lint_on SYNCASYNCNET
 

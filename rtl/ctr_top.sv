@@ -58,133 +58,133 @@ module ctr_top
 );
 
   // Time base
-  logic                                  frame_valid;
-  logic         [             3:0]       frame_phase;
-  iq_in_t                                frame_sample;
-  sample_time_t                          frame_time;
-  sample_time_t                          sample_count;
-  logic                                  input_stall;
+  logic                                              frame_valid;
+  logic         [             3:0]                   frame_phase;
+  iq_in_t                                            frame_sample;
+  sample_time_t                                      frame_time;
+  sample_time_t                                      sample_count;
+  logic                                              input_stall;
 
   // Configuration
-  chan_cfg_t    [NUM_CHANNELS-1:0]       chan_cfg;
-  client_t      [NUM_CHANNELS-1:0]       chan_owner;
-  logic         [NUM_CHANNELS-1:0]       cfg_pending;
-  logic         [            31:0]       carrier_freq;
-  logic         [ NUM_CLIENTS-1:0][ 3:0] client_weight;
-  logic         [ NUM_CLIENTS-1:0][ 6:0] buf_quota;
-  logic         [ NUM_CLIENTS-1:0][ 6:0] buf_in_use;
-  logic         [ NUM_CLIENTS-1:0][ 3:0] slot_quota;
-  logic         [ NUM_CLIENTS-1:0][ 2:0] quota_hold;
-  logic                                  set_cmd_valid;
-  set_cmd_t                              set_cmd;
-  set_status_t  [    NUM_SETS-1:0]       set_status;
-  logic         [ NUM_CLIENTS-1:0]       search_full;
-  ring_cfg_t    [ NUM_CLIENTS-1:0]       ring_cfg;
-  ring_status_t [ NUM_CLIENTS-1:0]       ring_status;
-  logic         [ NUM_CLIENTS-1:0]       record_queue_empty;
+  chan_cfg_t    [NUM_CHANNELS-1:0]                   chan_cfg;
+  client_t      [NUM_CHANNELS-1:0]                   chan_owner;
+  logic         [NUM_CHANNELS-1:0]                   cfg_pending;
+  logic         [            31:0]                   carrier_freq;
+  logic         [ NUM_CLIENTS-1:0][             3:0] client_weight;
+  logic         [ NUM_CLIENTS-1:0][             6:0] buf_quota;
+  logic         [ NUM_CLIENTS-1:0][             6:0] buf_in_use;
+  logic         [ NUM_CLIENTS-1:0][             3:0] slot_quota;
+  logic         [ NUM_CLIENTS-1:0][             2:0] quota_hold;
+  logic                                              set_cmd_valid;
+  set_cmd_t                                          set_cmd;
+  set_status_t  [    NUM_SETS-1:0]                   set_status;
+  logic         [ NUM_CLIENTS-1:0]                   search_full;
+  ring_cfg_t    [ NUM_CLIENTS-1:0]                   ring_cfg;
+  ring_status_t [ NUM_CLIENTS-1:0]                   ring_status;
+  logic         [ NUM_CLIENTS-1:0][NUM_CHANNELS-1:0] record_queued;
 
   // Channel state
-  logic                                  cfg_epoch_valid;
-  channel_t                              cfg_epoch_channel;
-  logic         [NUM_CHANNELS-1:0]       chan_busy;
-  lock_state_e  [NUM_CHANNELS-1:0]       chan_lock;
-  generation_t  [NUM_CHANNELS-1:0]       chan_generation;
-  logic                                  lock_lost_valid;
-  channel_t                              lock_lost_channel;
+  logic                                              cfg_epoch_valid;
+  channel_t                                          cfg_epoch_channel;
+  logic         [NUM_CHANNELS-1:0]                   chan_busy;
+  lock_state_e  [NUM_CHANNELS-1:0]                   chan_lock;
+  generation_t  [NUM_CHANNELS-1:0]                   chan_generation;
+  logic                                              lock_lost_valid;
+  channel_t                                          lock_lost_channel;
 
   // Slot control
-  logic                                  trk_update_valid;
-  nco_update_t                           trk_update;
-  logic                                  acq_update_valid;
-  nco_update_t                           acq_update;
-  logic         [   NUM_SLOTS-1:0]       slot_settled;
-  logic         [   NUM_LANES-1:0]       dec_valid;
-  dec_sample_t  [   NUM_LANES-1:0]       dec;
+  logic                                              trk_update_valid;
+  nco_update_t                                       trk_update;
+  logic                                              acq_update_valid;
+  nco_update_t                                       acq_update;
+  logic         [   NUM_SLOTS-1:0]                   slot_settled;
+  logic         [   NUM_LANES-1:0]                   dec_valid;
+  dec_sample_t  [   NUM_LANES-1:0]                   dec;
 
   // Window control
-  logic                                  trk_open_valid;
-  logic                                  trk_open_ready;
-  window_desc_t                          trk_open;
-  logic                                  acq_open_valid;
-  logic                                  acq_open_ready;
-  window_desc_t                          acq_open;
-  logic                                  abort_valid;
-  slot_t                                 abort_slot;
-  logic                                  trk_abort_valid;
-  slot_t                                 trk_abort_slot;
-  logic                                  acq_abort_valid;
-  slot_t                                 acq_abort_slot;
-  logic                                  acq_window_valid;
-  acq_window_t                           acq_window;
-  logic                                  trk_close_valid;
-  logic                                  trk_close_ready;
-  close_event_t                          trk_close;
-  logic                                  snap_close_valid;
-  logic                                  snap_close_ready;
-  close_event_t                          snap_close;
+  logic                                              trk_open_valid;
+  logic                                              trk_open_ready;
+  window_desc_t                                      trk_open;
+  logic                                              acq_open_valid;
+  logic                                              acq_open_ready;
+  window_desc_t                                      acq_open;
+  logic                                              abort_valid;
+  slot_t                                             abort_slot;
+  logic                                              trk_abort_valid;
+  slot_t                                             trk_abort_slot;
+  logic                                              acq_abort_valid;
+  slot_t                                             acq_abort_slot;
+  logic                                              acq_window_valid;
+  acq_window_t                                       acq_window;
+  logic                                              trk_close_valid;
+  logic                                              trk_close_ready;
+  close_event_t                                      trk_close;
+  logic                                              snap_close_valid;
+  logic                                              snap_close_ready;
+  close_event_t                                      snap_close;
 
   // Window memory ports
-  logic                                  wr_valid;
-  logic                                  wr_ready;
-  wmem_addr_t                            wr_addr;
-  wmem_data_t                            wr_data;
-  logic                                  corr_rd_valid;
-  logic                                  corr_rd_ready;
-  wmem_addr_t                            corr_rd_addr;
-  logic                                  corr_rd_data_valid;
-  wmem_data_t                            corr_rd_data;
-  logic                                  eng_rd_valid;
-  logic                                  eng_rd_ready;
-  wmem_addr_t                            eng_rd_addr;
-  logic                                  eng_rd_data_valid;
-  wmem_data_t                            eng_rd_data;
+  logic                                              wr_valid;
+  logic                                              wr_ready;
+  wmem_addr_t                                        wr_addr;
+  wmem_data_t                                        wr_data;
+  logic                                              corr_rd_valid;
+  logic                                              corr_rd_ready;
+  wmem_addr_t                                        corr_rd_addr;
+  logic                                              corr_rd_data_valid;
+  wmem_data_t                                        corr_rd_data;
+  logic                                              eng_rd_valid;
+  logic                                              eng_rd_ready;
+  wmem_addr_t                                        eng_rd_addr;
+  logic                                              eng_rd_data_valid;
+  wmem_data_t                                        eng_rd_data;
 
   // Buffer pool
-  logic                                  reserve_valid;
-  client_t                               reserve_client;
-  logic         [             2:0]       reserve_count;
-  logic                                  reserve_done;
-  logic                                  reserve_granted;
-  buffer_t      [  MAX_BURSTS-1:0]       reserve_buffers;
-  logic                                  free_valid;
-  buffer_t                               free_buffer;
+  logic                                              reserve_valid;
+  client_t                                           reserve_client;
+  logic         [             2:0]                   reserve_count;
+  logic                                              reserve_done;
+  logic                                              reserve_granted;
+  buffer_t      [  MAX_BURSTS-1:0]                   reserve_buffers;
+  logic                                              free_valid;
+  buffer_t                                           free_buffer;
 
   // Correlator
-  logic                                  trk_job_valid;
-  logic                                  trk_job_ready;
-  corr_job_t                             trk_job;
-  logic                                  ver_job_valid;
-  logic                                  ver_job_ready;
-  corr_job_t                             ver_job;
-  logic                                  trk_result_valid;
-  logic                                  trk_result_ready;
-  corr_result_t                          trk_result;
-  logic                                  ver_result_valid;
-  logic                                  ver_result_ready;
-  corr_result_t                          ver_result;
+  logic                                              trk_job_valid;
+  logic                                              trk_job_ready;
+  corr_job_t                                         trk_job;
+  logic                                              ver_job_valid;
+  logic                                              ver_job_ready;
+  corr_job_t                                         ver_job;
+  logic                                              trk_result_valid;
+  logic                                              trk_result_ready;
+  corr_result_t                                      trk_result;
+  logic                                              ver_result_valid;
+  logic                                              ver_result_ready;
+  corr_result_t                                      ver_result;
 
   // Acquisition
-  logic                                  job_valid;
-  logic                                  job_ready;
-  acq_job_t                              job;
-  logic                                  eng_result_valid;
-  logic                                  eng_result_ready;
-  acq_result_t                           eng_result;
-  logic                                  handoff_valid;
-  logic                                  handoff_ready;
-  handoff_t                              handoff;
-  logic                                  handoff_ack_valid;
-  handoff_ack_t                          handoff_ack;
-  logic                                  acq_report_valid;
-  acq_report_t                           acq_report;
-  logic                                  acq_report_search;
-  set_id_t                               acq_report_set;
-  logic         [ NUM_CLIENTS-1:0][15:0] offer_skips;
+  logic                                              job_valid;
+  logic                                              job_ready;
+  acq_job_t                                          job;
+  logic                                              eng_result_valid;
+  logic                                              eng_result_ready;
+  acq_result_t                                       eng_result;
+  logic                                              handoff_valid;
+  logic                                              handoff_ready;
+  handoff_t                                          handoff;
+  logic                                              handoff_ack_valid;
+  handoff_ack_t                                      handoff_ack;
+  logic                                              acq_report_valid;
+  acq_report_t                                       acq_report;
+  logic                                              acq_report_search;
+  set_id_t                                           acq_report_set;
+  logic         [ NUM_CLIENTS-1:0][            15:0] offer_skips;
 
   // Records
-  logic                                  record_valid;
-  client_t                               record_client;
-  record_t                               record;
+  logic                                              record_valid;
+  client_t                                           record_client;
+  record_t                                           record;
 
   // Sample ingest and sample counter
   ctr_ingest u_ingest (
@@ -382,41 +382,41 @@ module ctr_top
   ctr_track #(
       .CARRIER_PHASE_EN(CARRIER_PHASE_EN)
   ) u_track (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .now_i               (frame_time),
-      .chan_cfg_i          (chan_cfg),
-      .chan_owner_i        (chan_owner),
-      .carrier_freq_i      (carrier_freq),
-      .cfg_pending_i       (cfg_pending),
-      .cfg_epoch_valid_o   (cfg_epoch_valid),
-      .cfg_epoch_channel_o (cfg_epoch_channel),
-      .chan_busy_o         (chan_busy),
-      .chan_lock_o         (chan_lock),
-      .chan_generation_o   (chan_generation),
-      .result_valid_i      (trk_result_valid),
-      .result_ready_o      (trk_result_ready),
-      .result_i            (trk_result),
-      .handoff_valid_i     (handoff_valid),
-      .handoff_ready_o     (handoff_ready),
-      .handoff_i           (handoff),
-      .handoff_ack_valid_o (handoff_ack_valid),
-      .handoff_ack_o       (handoff_ack),
-      .open_valid_o        (trk_open_valid),
-      .open_ready_i        (trk_open_ready),
-      .open_o              (trk_open),
-      .abort_valid_o       (trk_abort_valid),
-      .abort_slot_o        (trk_abort_slot),
-      .acq_window_valid_o  (acq_window_valid),
-      .acq_window_o        (acq_window),
-      .update_valid_o      (trk_update_valid),
-      .update_o            (trk_update),
-      .record_valid_o      (record_valid),
-      .record_client_o     (record_client),
-      .record_o            (record),
-      .lock_lost_valid_o   (lock_lost_valid),
-      .lock_lost_channel_o (lock_lost_channel),
-      .record_queue_empty_i(record_queue_empty)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .now_i              (frame_time),
+      .chan_cfg_i         (chan_cfg),
+      .chan_owner_i       (chan_owner),
+      .carrier_freq_i     (carrier_freq),
+      .cfg_pending_i      (cfg_pending),
+      .cfg_epoch_valid_o  (cfg_epoch_valid),
+      .cfg_epoch_channel_o(cfg_epoch_channel),
+      .chan_busy_o        (chan_busy),
+      .chan_lock_o        (chan_lock),
+      .chan_generation_o  (chan_generation),
+      .result_valid_i     (trk_result_valid),
+      .result_ready_o     (trk_result_ready),
+      .result_i           (trk_result),
+      .handoff_valid_i    (handoff_valid),
+      .handoff_ready_o    (handoff_ready),
+      .handoff_i          (handoff),
+      .handoff_ack_valid_o(handoff_ack_valid),
+      .handoff_ack_o      (handoff_ack),
+      .open_valid_o       (trk_open_valid),
+      .open_ready_i       (trk_open_ready),
+      .open_o             (trk_open),
+      .abort_valid_o      (trk_abort_valid),
+      .abort_slot_o       (trk_abort_slot),
+      .acq_window_valid_o (acq_window_valid),
+      .acq_window_o       (acq_window),
+      .update_valid_o     (trk_update_valid),
+      .update_o           (trk_update),
+      .record_valid_o     (record_valid),
+      .record_client_o    (record_client),
+      .record_o           (record),
+      .lock_lost_valid_o  (lock_lost_valid),
+      .lock_lost_channel_o(lock_lost_channel),
+      .record_queued_i    (record_queued)
   );
 
   // Acquisition engine
@@ -506,32 +506,32 @@ module ctr_top
 
   // Measurement DMA
   ctr_dma u_dma (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .record_valid_i      (record_valid),
-      .record_client_i     (record_client),
-      .record_i            (record),
-      .ring_cfg_i          (ring_cfg),
-      .ring_status_o       (ring_status),
-      .record_queue_empty_o(record_queue_empty),
-      .m_axi_awvalid_o     (m_axi_awvalid_o),
-      .m_axi_awready_i     (m_axi_awready_i),
-      .m_axi_awid_o        (m_axi_awid_o),
-      .m_axi_awaddr_o      (m_axi_awaddr_o),
-      .m_axi_awlen_o       (m_axi_awlen_o),
-      .m_axi_awsize_o      (m_axi_awsize_o),
-      .m_axi_awburst_o     (m_axi_awburst_o),
-      .m_axi_awcache_o     (m_axi_awcache_o),
-      .m_axi_awprot_o      (m_axi_awprot_o),
-      .m_axi_wvalid_o      (m_axi_wvalid_o),
-      .m_axi_wready_i      (m_axi_wready_i),
-      .m_axi_wdata_o       (m_axi_wdata_o),
-      .m_axi_wstrb_o       (m_axi_wstrb_o),
-      .m_axi_wlast_o       (m_axi_wlast_o),
-      .m_axi_bvalid_i      (m_axi_bvalid_i),
-      .m_axi_bready_o      (m_axi_bready_o),
-      .m_axi_bid_i         (m_axi_bid_i),
-      .m_axi_bresp_i       (m_axi_bresp_i)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .record_valid_i (record_valid),
+      .record_client_i(record_client),
+      .record_i       (record),
+      .ring_cfg_i     (ring_cfg),
+      .ring_status_o  (ring_status),
+      .record_queued_o(record_queued),
+      .m_axi_awvalid_o(m_axi_awvalid_o),
+      .m_axi_awready_i(m_axi_awready_i),
+      .m_axi_awid_o   (m_axi_awid_o),
+      .m_axi_awaddr_o (m_axi_awaddr_o),
+      .m_axi_awlen_o  (m_axi_awlen_o),
+      .m_axi_awsize_o (m_axi_awsize_o),
+      .m_axi_awburst_o(m_axi_awburst_o),
+      .m_axi_awcache_o(m_axi_awcache_o),
+      .m_axi_awprot_o (m_axi_awprot_o),
+      .m_axi_wvalid_o (m_axi_wvalid_o),
+      .m_axi_wready_i (m_axi_wready_i),
+      .m_axi_wdata_o  (m_axi_wdata_o),
+      .m_axi_wstrb_o  (m_axi_wstrb_o),
+      .m_axi_wlast_o  (m_axi_wlast_o),
+      .m_axi_bvalid_i (m_axi_bvalid_i),
+      .m_axi_bready_o (m_axi_bready_o),
+      .m_axi_bid_i    (m_axi_bid_i),
+      .m_axi_bresp_i  (m_axi_bresp_i)
   );
 
   // Registers, interrupts and PPS latch

@@ -8,44 +8,44 @@ module ctr_track
 #(
     parameter bit CARRIER_PHASE_EN = 1'b1
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  sample_time_t                    now_i,
-    input  chan_cfg_t    [NUM_CHANNELS-1:0] chan_cfg_i,
-    input  client_t      [NUM_CHANNELS-1:0] chan_owner_i,
-    input  logic         [            31:0] carrier_freq_i,
-    input  logic         [NUM_CHANNELS-1:0] cfg_pending_i,
-    output logic                            cfg_epoch_valid_o,
-    output channel_t                        cfg_epoch_channel_o,
-    output logic         [NUM_CHANNELS-1:0] chan_busy_o,
-    output lock_state_e  [NUM_CHANNELS-1:0] chan_lock_o,
-    output generation_t  [NUM_CHANNELS-1:0] chan_generation_o,
-    input  logic                            result_valid_i,
-    output logic                            result_ready_o,
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
+    input  sample_time_t                                      now_i,
+    input  chan_cfg_t    [NUM_CHANNELS-1:0]                   chan_cfg_i,
+    input  client_t      [NUM_CHANNELS-1:0]                   chan_owner_i,
+    input  logic         [            31:0]                   carrier_freq_i,
+    input  logic         [NUM_CHANNELS-1:0]                   cfg_pending_i,
+    output logic                                              cfg_epoch_valid_o,
+    output channel_t                                          cfg_epoch_channel_o,
+    output logic         [NUM_CHANNELS-1:0]                   chan_busy_o,
+    output lock_state_e  [NUM_CHANNELS-1:0]                   chan_lock_o,
+    output generation_t  [NUM_CHANNELS-1:0]                   chan_generation_o,
+    input  logic                                              result_valid_i,
+    output logic                                              result_ready_o,
     // Slot, buffer and window geometry of a result are not needed here.
     // verilator lint_off UNUSEDSIGNAL
-    input  corr_result_t                    result_i,
-    input  logic                            handoff_valid_i,
-    output logic                            handoff_ready_o,
-    input  handoff_t                        handoff_i,
+    input  corr_result_t                                      result_i,
+    input  logic                                              handoff_valid_i,
+    output logic                                              handoff_ready_o,
+    input  handoff_t                                          handoff_i,
     // verilator lint_on UNUSEDSIGNAL
-    output logic                            handoff_ack_valid_o,
-    output handoff_ack_t                    handoff_ack_o,
-    output logic                            open_valid_o,
-    input  logic                            open_ready_i,
-    output window_desc_t                    open_o,
-    output logic                            abort_valid_o,
-    output slot_t                           abort_slot_o,
-    output logic                            acq_window_valid_o,
-    output acq_window_t                     acq_window_o,
-    output logic                            update_valid_o,
-    output nco_update_t                     update_o,
-    output logic                            record_valid_o,
-    output client_t                         record_client_o,
-    output record_t                         record_o,
-    output logic                            lock_lost_valid_o,
-    output channel_t                        lock_lost_channel_o,
-    input  logic         [ NUM_CLIENTS-1:0] record_queue_empty_i
+    output logic                                              handoff_ack_valid_o,
+    output handoff_ack_t                                      handoff_ack_o,
+    output logic                                              open_valid_o,
+    input  logic                                              open_ready_i,
+    output window_desc_t                                      open_o,
+    output logic                                              abort_valid_o,
+    output slot_t                                             abort_slot_o,
+    output logic                                              acq_window_valid_o,
+    output acq_window_t                                       acq_window_o,
+    output logic                                              update_valid_o,
+    output nco_update_t                                       update_o,
+    output logic                                              record_valid_o,
+    output client_t                                           record_client_o,
+    output record_t                                           record_o,
+    output logic                                              lock_lost_valid_o,
+    output channel_t                                          lock_lost_channel_o,
+    input  logic         [ NUM_CLIENTS-1:0][NUM_CHANNELS-1:0] record_queued_i
 );
 
   // Tokens, results and configuration words are read a few fields at a time.
@@ -63,6 +63,8 @@ module ctr_track
   logic        [NUM_CHANNELS-1:0] pending_q;
   logic        [NUM_CHANNELS-1:0] starting_q;
   logic        [NUM_CHANNELS-1:0] stop_pending_q;
+  logic        [NUM_CHANNELS-1:0] held_q;
+  logic        [NUM_CHANNELS-1:0] queued_q;
   lock_state_e [NUM_CHANNELS-1:0] lock_q;
   generation_t [NUM_CHANNELS-1:0] generation_q;
 
@@ -72,6 +74,8 @@ module ctr_track
   logic        [   CHAN_SPAN-1:0] inflight_pad;
   logic        [   CHAN_SPAN-1:0] pending_pad;
   logic        [   CHAN_SPAN-1:0] stop_pending_pad;
+  logic        [   CHAN_SPAN-1:0] held_pad;
+  logic        [   CHAN_SPAN-1:0] queued_pad;
   logic        [   CHAN_SPAN-1:0] cfg_pending_pad;
   lock_state_e [   CHAN_SPAN-1:0] lock_pad;
   generation_t [   CHAN_SPAN-1:0] generation_pad;
@@ -83,6 +87,8 @@ module ctr_track
   assign inflight_pad = CHAN_SPAN'(inflight_q);
   assign pending_pad = CHAN_SPAN'(pending_q);
   assign stop_pending_pad = CHAN_SPAN'(stop_pending_q);
+  assign held_pad = CHAN_SPAN'(held_q);
+  assign queued_pad = CHAN_SPAN'(queued_q);
   assign cfg_pending_pad = CHAN_SPAN'(cfg_pending_i);
   assign lock_pad = $bits(lock_pad)'(lock_q);
   assign generation_pad = $bits(generation_pad)'(generation_q);
@@ -145,6 +151,17 @@ module ctr_track
   assign recirculate = out_valid && out_token.recirculate;
   assign finish = out_valid && !out_token.recirculate;
 
+  // Register the queued-record bit of each channel's owner
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        queued_q[c] <= record_queued_i[chan_owner_i[c]][c];
+      end
+    end
+  end
+
   // Collect start and stop requests
   logic     [NUM_CHANNELS-1:0] start_request;
   logic     [NUM_CHANNELS-1:0] stop_request;
@@ -158,7 +175,7 @@ module ctr_track
       start_request[c] = chan_cfg_i[c].enable && !running_q[c] && !outstanding_q[c] &&
           !inflight_q[c] && !stop_pending_q[c];
       stop_request[c] = (!chan_cfg_i[c].enable || stop_pending_q[c]) && running_q[c] &&
-          !inflight_q[c];
+          !inflight_q[c] && !(outstanding_q[c] && queued_q[c]);
     end
     start_any = |start_request;
     stop_any = |stop_request;
@@ -190,6 +207,7 @@ module ctr_track
   channel_t handoff_channel;
   logic     take_result;
   logic     take_handoff;
+  logic     handoff_discard;
   logic     take_stop;
   logic     take_start;
   logic     take_new;
@@ -198,8 +216,9 @@ module ctr_track
   assign result_channel = result_i.close.window.channel;
   assign handoff_channel = handoff_i.channel;
   assign take_result = active_q && !recirculate && result_valid_i && !inflight_pad[result_channel];
+  assign handoff_discard = inflight_pad[handoff_channel];
   assign take_handoff = active_q && !recirculate && !take_result && handoff_valid_i &&
-      !inflight_pad[handoff_channel];
+      (!inflight_pad[handoff_channel] || held_pad[handoff_channel]);
   assign take_stop = active_q && !recirculate && !take_result && !take_handoff && stop_any;
   assign take_start = active_q && !recirculate && !take_result && !take_handoff && !take_stop &&
       start_any;
@@ -235,18 +254,18 @@ module ctr_track
     end
   end
 
-  // Hold a further window while the owner's record queue is not empty
-  // At most HOLD_MAX passes are held for one window, and a pending stop turns a
-  // hold into a last pass that writes the record of the window found unsettled.
-  // The queue flag is read only into the token, never into the input choice.
+  // Hold a further window while the channel's last record is queued
+  // At most HOLD_MAX passes are held for one window. When the holds end with a
+  // stop pending, the next pass writes the record of the window found
+  // unsettled and ends the catch-up.
   logic              hold_wait;
-  logic              hold_pass;
+  logic              hold_close;
   logic [HOLD_W-1:0] hold_count;
 
   assign hold_count = out_token.held ? out_token.holds : '0;
   assign hold_wait = out_token.op != OP_HANDOFF && hold_count != HOLD_W'(HOLD_MAX) &&
-      !record_queue_empty_i[owner_pad[out_token.channel]];
-  assign hold_pass = hold_wait && !stop_pending_pad[out_token.channel];
+      queued_pad[out_token.channel];
+  assign hold_close = out_token.held && !hold_wait && stop_pending_pad[out_token.channel];
 
   // Load the token only when an input is taken, so that the wide input
   // multiplexer is not evaluated while the bank is idle
@@ -254,9 +273,9 @@ module ctr_track
     if (recirculate) begin
       skid_q <= out_token;
       skid_q.first <= 1'b0;
-      skid_q.held <= hold_wait;
-      skid_q.closing <= hold_wait && !hold_pass;
-      skid_q.holds <= hold_count + HOLD_W'(hold_pass);
+      skid_q.held <= hold_wait || hold_close;
+      skid_q.closing <= hold_close;
+      skid_q.holds <= hold_count + HOLD_W'(hold_wait);
       if (!out_token.held) begin
         skid_q.pass <= out_token.pass + 8'd1;
         skid_q.epoch_lead <= out_token.epoch_lead + EPOCH_LEAD_W'(LEAD_STEP);
@@ -283,6 +302,7 @@ module ctr_track
         skid_q.client     <= result_i.close.window.client;
       end else if (take_handoff) begin
         skid_q.op                 <= OP_HANDOFF;
+        skid_q.discard            <= handoff_discard;
         skid_q.toa_meas           <= handoff_i.toa;
         skid_q.handoff_time       <= handoff_i.handoff_time;
         skid_q.handoff_freq       <= handoff_i.freq;
@@ -311,7 +331,7 @@ module ctr_track
       skid_token.cfg_pending = cfg_pending_pad[skid_channel];
       skid_token.accept = running_pad[skid_channel] && outstanding_pad[skid_channel] &&
           lock_pad[skid_channel] == LOCK_ACQUIRING && !pending_pad[skid_channel] &&
-          generation_pad[skid_channel] == skid_q.handoff_generation;
+          generation_pad[skid_channel] == skid_q.handoff_generation && !skid_q.discard;
     end
   end
 
@@ -541,10 +561,16 @@ module ctr_track
       pending_q      <= '0;
       starting_q     <= '0;
       stop_pending_q <= '0;
+      held_q         <= '0;
       lock_q         <= {NUM_CHANNELS{LOCK_ACQUIRING}};
       generation_q   <= '0;
     end else begin
-      if (take_new) begin
+      // Mark a catch-up on a held pass, beside which a hand-off is discarded
+      if (recirculate) begin
+        held_q[exit_channel] <= hold_wait;
+      end
+
+      if (take_new && !(take_handoff && handoff_discard)) begin
         inflight_q[take_channel] <= 1'b1;
         if (take_start) begin
           outstanding_q[take_channel] <= 1'b1;
@@ -561,8 +587,9 @@ module ctr_track
         end
       end
 
-      if (finish) begin
+      if (finish && !out_token.discard) begin
         inflight_q[exit_channel] <= 1'b0;
+        held_q[exit_channel] <= 1'b0;
 
         // A held pass ends only as the last pass before a stop, and opens no window
         if (out_token.held) begin
@@ -670,13 +697,15 @@ module ctr_track
   localparam int unsigned RESULT_HOLD_MAX = PASS_CYCLES * int'(HANDOFF_PASSES) + NUM_CHANNELS;
 
   // Bound the wait of a disable
-  // A pending stop waits for the channel's own token, then for at most one result
-  // and two hand-offs of the channel already at the head of their streams, and
-  // every pass of these can wait for one input of each other channel. No pass is
-  // held once the stop is pending, and a held pass in flight then stands in for a
-  // tested one, so holds add no pass.
+  // A pending stop waits for the channel's own token, with at most one run of
+  // held passes, then for at most one result and two hand-offs of the channel
+  // already at the head of their streams, and every pass of these can wait for
+  // one input of each other channel. A channel with a window outstanding then
+  // waits for its last record to leave the DMA queue, which the bus bound of
+  // the specification puts within QUEUE_WAIT cycles of the record.
+  localparam int unsigned QUEUE_WAIT = 197_185;
   localparam int unsigned STOP_HOLD_MAX = (PASS_CYCLES + NUM_CHANNELS) *
-      (int'(MAX_PASSES) + 2 * int'(HANDOFF_PASSES) + 2);
+      (int'(MAX_PASSES) + HOLD_MAX + 2 * int'(HANDOFF_PASSES) + 3) + QUEUE_WAIT;
 
   // Keep the epoch of the last pass inside the token's lead field
   if (UPDATE_EPOCH + LEAD_STEP * int'(MAX_PASSES) >= 2 ** EPOCH_LEAD_W) begin : g_lead_check
@@ -702,13 +731,13 @@ module ctr_track
   end
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_stop_wait
-    logic [15:0] stop_wait_q;
+    logic [19:0] stop_wait_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         stop_wait_q <= '0;
       end else if (stop_pending_q[c]) begin
-        stop_wait_q <= stop_wait_q + 16'd1;
+        stop_wait_q <= stop_wait_q + 20'd1;
       end else begin
         stop_wait_q <= '0;
       end
@@ -727,8 +756,12 @@ module ctr_track
   `CTR_ASSERT(result_channel_a, result_valid_i |-> 32'(result_channel) < NUM_CHANNELS)
   `CTR_ASSERT(handoff_channel_a, handoff_valid_i |-> 32'(handoff_channel) < NUM_CHANNELS)
   `CTR_ASSERT(result_outstanding_a, take_result |-> outstanding_pad[result_channel])
-  `CTR_ASSERT(entry_free_a, take_new |-> !inflight_pad[take_channel])
-  `CTR_ASSERT(exit_inflight_a, out_valid |-> inflight_pad[exit_channel])
+  `CTR_ASSERT(entry_free_a,
+              take_new && !(take_handoff && handoff_discard) |-> !inflight_pad[take_channel])
+  `CTR_ASSERT(discard_held_a, take_handoff && handoff_discard |-> held_pad[handoff_channel])
+  `CTR_ASSERT(exit_inflight_a, out_valid && !out_token.discard |-> inflight_pad[exit_channel])
+  `CTR_ASSERT(discard_once_a, out_valid && out_token.discard |-> !out_token.recirculate)
+  `CTR_ASSERT(held_inflight_a, (held_q & ~inflight_q) == '0)
   `CTR_ASSERT(exit_channel_a, out_valid |-> 32'(exit_channel) < NUM_CHANNELS)
   `CTR_ASSERT(queue_bound_a, 32'(fifo_count) <= NUM_CHANNELS)
   `CTR_ASSERT(result_hold_a, 32'(result_wait_q) <= RESULT_HOLD_MAX)

@@ -100,6 +100,7 @@ package ctr_track_pkg;
     logic                    held;
     logic                    closing;
     logic [HOLD_W-1:0]       holds;
+    logic                    discard;
     logic                    warm;
 
     // Channel flags when taken
