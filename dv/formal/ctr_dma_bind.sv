@@ -5,7 +5,7 @@ bind ctr_dma ctr_dma_props u_props (
     .rst_ni(rst_ni),
     .ring_cfg_i(ring_cfg_i),
     .ring_status_o(ring_status_o),
-    .record_queue_empty_o(record_queue_empty_o),
+    .record_queued_o(record_queued_o),
     .m_axi_awvalid_o(m_axi_awvalid_o),
     .m_axi_awready_i(m_axi_awready_i),
     .m_axi_awid_o(m_axi_awid_o),

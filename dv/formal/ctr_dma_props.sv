@@ -7,7 +7,7 @@ module ctr_dma_props
     input logic                                           rst_ni,
     input ring_cfg_t    [NUM_CLIENTS-1:0]                 ring_cfg_i,
     input ring_status_t [NUM_CLIENTS-1:0]                 ring_status_o,
-    input logic         [NUM_CLIENTS-1:0]                 record_queue_empty_o,
+    input logic         [NUM_CLIENTS-1:0][NUM_CHANNELS-1:0] record_queued_o,
     input logic                                           m_axi_awvalid_o,
     input logic                                           m_axi_awready_i,
     input logic         [   AXI_ID_W-1:0]                 m_axi_awid_o,
@@ -74,19 +74,6 @@ module ctr_dma_props
     end
   end
 
-  // Follow each queue's emptiness a cycle late
-  logic [NUM_CLIENTS-1:0] queue_empty_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      queue_empty_q <= '1;
-    end else begin
-      for (int c = 0; c < NUM_CLIENTS; c++) begin
-        queue_empty_q[c] <= ring_queued[c] == '0;
-      end
-    end
-  end
-
   // Proved forms, one expression each
   for (genvar c = 0; c < NUM_CLIENTS; c++) begin : g_client
     BusOutstandingBound :
@@ -101,9 +88,9 @@ module ctr_dma_props
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         issued_q[c] == bursts_q[c] + 32'(fetch_valid_q && fetch_client_q == client_t'(c)) +
         32'(aw_pending_q && burst_client_q == client_t'(c)));
-    QueueEmptyFollowsQueue :
+    QueuedBitsFollowQueue :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        record_queue_empty_o[c] == queue_empty_q[c]);
+        (record_queued_o[c] == '0) == (ring_queued[c] == '0));
     RingIndexMatchesIssued :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         ring_status_o[c].stopped ||
