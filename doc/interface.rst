@@ -496,9 +496,9 @@ Offsets are from the channel window ``0x400 + 64 * n`` of the owner's page.
        tracking bank samples enable and warm in the cycle in which it takes
        the start. That is the cycle after the write, or later while an
        earlier stop of the channel is pending, by up to the stop bound of
-       the tracking bank chapter (496,624 cycles under the bus bound of
-       "Rings and the DMA") plus the time until the aborted window's
-       record. A later write applies to the next start.
+       the tracking bank chapter plus the time until the aborted window's
+       record, which is bounded by the update timing chain of that
+       chapter. A later write applies to the next start.
        Reset 0.
    * - ``0x04``
      - ``STATUS``
@@ -737,15 +737,17 @@ in the cycle after a record of the channel is accepted into that queue and
 cleared in the cycle after the channel's last record there leaves it, or
 when the queue is emptied by a disable or a bus error. The tracking bank
 writes a record of a channel only while the channel's bit for its owner is
-low, apart from the record of a correlator result, which comes a window
-spacing after the channel's previous record. It holds the next window that
-cannot settle, for at most ``HOLD_MAX`` passes (see "Windows that cannot
-settle" in the tracking bank chapter), and it stops a channel that has a
-window outstanding only while the bit is low (see "Enable and disable" in the
-tracking bank chapter). The
-pacing reads only the channel's own bit in its own client's queue, so one
-client's ring never delays another client's records, and the epochs, windows
-and records of a channel that is not stopped do not depend on the bus.
+low. It holds the next window that cannot settle while the bit is high, for
+at most ``HOLD_MAX`` passes (see "Windows that cannot settle" in the
+tracking bank chapter). It stops a channel that has a window outstanding
+only ``RECORD_WAIT`` cycles after the channel's last record, when under the
+bus bound that record has left the queue (see "Enable and disable" in the
+tracking bank chapter). The pacing reads only the channel's own bit in its
+own client's queue, so a slow ring holds up only its own client's channels.
+The other clients' bursts still delay a record's burst by at most three
+bursts through the round robin. The epochs, windows and records do not
+depend on the bus, except where a stop ends a catch-up or a hand-off meets
+one (see "Order of inputs" in the tracking bank chapter).
 A SLVERR or DECERR response stops the client's ring and sets
 ``RING_STATUS[2]`` and the bus-error interrupt. In that cycle the record of
 the failed burst, the records still outstanding behind it, the queued records
@@ -773,16 +775,17 @@ ahead of it in the queue adds up to 4 × 2,054 = 8,216 cycles, so a record with
 23 others ahead of it is chosen, and so leaves the queue, within
 8,215 + 23 × 8,216 = 197,183 cycles of the record. Its bit of
 ``record_queued_o`` falls a cycle later, and the tracking bank, which
-registers the bit of each channel's owner, sees it within 197,185 cycles of
-the record. The holds of a window in the tracking bank end
-47 + 73 × 2,701 = 197,220 cycles after the channel's previous record.
+registers the bit of each channel's owner, sees it within 197,185 cycles
+(``RECORD_WAIT``) of the record, before the holds of a window end.
 
 No record of a ring whose occupancy stays below its size is lost while the
 bus keeps this bound, the records of windows that cannot settle and of
-stopped channels included. A record other than a correlator result's enters
-a client's queue only while no record of its channel is in that queue. A
-result's record comes at least a window spacing after the channel's previous
-record, which is longer than a record stays queued under the bound. A queue
+stopped channels included. A record of a window that cannot settle enters a
+client's queue only while no record of its channel is in that queue. The
+record of a result comes at least a window spacing after the channel's
+previous record, which is longer than a record stays queued under the bound,
+except the result of a window aborted by a stop, which comes only after the
+stop's ``RECORD_WAIT``. A queue
 therefore holds at most one record of each channel, 24 in all, also when
 channels change owner, and no record waits behind more than 23 others.
 Records reach the bus in the order the tracking bank emits them, per client.

@@ -617,10 +617,10 @@ discards a hand-off whose generation no longer matches. The result is found
 when the bank accepts it, and the acknowledgement's sequence number is
 reported. When no peak passes, when the bank refuses the hand-off, or when
 the job is of an old generation, the result is reported with ``found`` = 0.
-The bank answers a hand-off within 24,929 + 74 = 25,003 cycles, and it
-discards at once a hand-off whose channel's catch-up is held for its record
-queue (see "Order of inputs" in the tracking bank chapter), so a slow ring
-never holds up the verification flow.
+The bank answers a hand-off within 29,602 cycles, and it discards a
+hand-off whose channel's catch-up is held for its record queue instead of
+waiting for it (see "Order of inputs" in the tracking bank chapter), so a
+slow ring never holds up the verification flow.
 
 Hand-off time
 -------------
@@ -699,7 +699,7 @@ with these terms, in cycles.
        it and for itself. A search queued by the client does not go ahead
        of it.
    * - *Q*\ :sub:`verify`
-     - 49 × 2,052 × ``verify_count`` + 25,003 cycles for every result that
+     - 49 × 2,052 × ``verify_count`` + 29,602 cycles for every result that
        the engine returns before its own and that is not yet reported when
        the job is queued, the last term for the tracking bank's answer to
        its hand-off. This also covers the time that the engine holds a

@@ -113,6 +113,8 @@ The constants are:
      - 12,328 input samples
    * - ``HOLD_MAX``
      - 2,701 held passes
+   * - ``RECORD_WAIT``
+     - 197,185 cycles
    * - ``OFFER_MARGIN``
      - 32 input samples
    * - *K*
@@ -582,7 +584,8 @@ takes 73 cycles, and a window is tested after at most ``HOLD_MAX`` held
 passes, so a tested window takes at most 2,702 × 73 = 197,246 cycles, less
 than the 197,248 cycles by which the epoch moves. The epochs, and with them
 the windows that are opened and the records, therefore do not depend on the
-bus, except where a stop ends a catch-up or waits for its channel's record. ``LEAD_STEP`` matters only from the
+bus, except where a stop ends a catch-up or a hand-off meets one.
+``LEAD_STEP`` matters only from the
 second tested window of a catch-up (*p* ≥ 1), so a channel whose windows are
 spaced as the scheduler's waiting bound asks is not affected by it.
 
@@ -717,6 +720,10 @@ Such a window changes neither ``misses`` nor ``hits``, because the channel
 did not try to measure it. The flags of a hand-off or a new configuration go
 to the window that is opened.
 
+A pass writes the record of the window that the previous pass found
+unsettled. So the first pass of a start writes no record, and the first
+pass of a result writes only the result's record.
+
 The bank tests a further window of channel *c* only while
 ``record_queued_i[chan_owner_i[c]][c]`` is low in the cycle in which the
 previous pass leaves the datapath, 47 cycles after that pass's record, or
@@ -780,8 +787,8 @@ Hand-off
 A hand-off for channel *c* is discarded, with ``handoff_ack_o.accepted`` = 0
 and ``seq`` = 0, when the channel is not running, is not acquiring, has a
 hand-off pending, or ``handoff_i.generation`` differs from its generation. It
-is also discarded when it reaches the head of its stream while the channel's
-catch-up is on a held pass (see "Order of inputs").
+is also discarded when it is at the head of its stream in a cycle in which
+the channel's catch-up is on a held pass (see "Order of inputs").
 
 Otherwise the bank looks for the first window after the outstanding one
 whose predicted start is at least *H* = ``handoff_time`` + ``EPOCH`` +
@@ -848,9 +855,12 @@ Otherwise it cannot settle and yields its miss record with sequence number
 window that is opened has the next free sequence number.
 
 A channel is stopped when ``chan_cfg_i[c].enable`` is low and the channel is
-running. A channel with a window outstanding is stopped only while
-``record_queued_i[chan_owner_i[c]][c]`` is low, so the outstanding window's
-record never enters the queue beside an earlier record of the channel. The
+running. A channel with a window outstanding is stopped only once
+``RECORD_WAIT`` cycles have passed since its last record left the bank
+(``record_valid_o``). Under the bus bound that record has then left its
+client's queue (see "Rings and the DMA" in the interface chapter), so the
+outstanding window's record never enters the queue beside it, and the time
+of the stop does not depend on the bus. The
 generation changes, the lock state becomes ``LOCK_ACQUIRING``, a
 pending hand-off is dropped, and if a window is outstanding
 ``abort_valid_o`` is pulsed for slot *c*. The outstanding window still yields
@@ -867,13 +877,12 @@ the aborted window's record. A pending stop waits for the channel's input in
 the datapath, for at most one result and two hand-offs of the channel that
 reach the head of their streams first, for the inputs of the other
 channels ahead of it in the order below, for at most one run of held passes
-(see "Windows that cannot settle") and, with a window outstanding, for the
-channel's last record to leave its queue. Under the bus bound that record
-has left, and the bank has seen it, within 197,185 cycles. The stop
-therefore leaves the datapath within
+(see "Windows that cannot settle") and, with a window outstanding, for
+``RECORD_WAIT`` cycles after the channel's last record. The stop therefore
+leaves the datapath within
 (``MAX_PASSES`` + ``HOLD_MAX`` + 2 ``HANDOFF_PASSES`` + 3)(73 + 24) +
-197,185 = 496,624 cycles of the first low cycle, and an assertion in the bank
-checks this bound.
+``RECORD_WAIT`` = 496,624 cycles of the first low cycle on any bus, and an
+assertion in the bank checks this bound.
 
 Order of inputs
 ---------------
@@ -887,17 +896,27 @@ The datapath takes at most one input per cycle, in this priority:
 #. a stop, lowest channel first,
 #. a start, lowest channel first.
 
+A stop that waits for its channel's token or for ``RECORD_WAIT``, and a start
+that waits for a stop, is not a candidate, so it never holds up the stops
+and starts of other channels.
+
 An input is taken only if no other input of its channel is in the datapath,
 so two updates of one channel never overlap. A held result or hand-off stalls
 its stream until the channel's earlier input has left. The exception is a
-hand-off that reaches the head of its stream while its channel's catch-up is
-on a held pass. It is taken at once, changes no channel state and is
-discarded (see "Hand-off"), so no hand-off waits for a held catch-up. A
+hand-off at the head of its stream in a cycle in which its channel's
+catch-up is on a held pass. It is taken then, changes no channel state and
+is discarded (see "Hand-off"), so no hand-off waits for a held catch-up. A
 hand-off otherwise waits for at most the passes of a catch-up that are not
 held, the first pass and a closing pass included, that is
-(``MAX_PASSES`` + 2)(73 + 24) = 24,929 cycles, and is answered 74 cycles
-after it is taken. A result never waits for a catch-up, because a channel in
-a catch-up has no window outstanding. The chosen input is registered before
+(``MAX_PASSES`` + 2)(73 + 24) = 24,929 cycles, and is answered at most
+74 + 73 (``HANDOFF_PASSES`` - 1) = 4,673 cycles after it is taken, so within
+29,602 cycles. Whether a hand-off that arrives during a catch-up meets a
+held pass depends on when the channel's record leaves its client's queue,
+which the other clients' bursts can delay by up to 8,215 cycles (see "Rings
+and the DMA" in the interface chapter). So for a channel whose window after a
+result cannot settle, such a hand-off can be accepted on a quiet bus and
+discarded on a busy one. A result never waits for a catch-up, because a
+channel in a catch-up has no window outstanding. The chosen input is registered before
 the channel state is read. The datapath accepts an input in
 every cycle, so its initiation interval is one cycle, and its latency is
 fixed:

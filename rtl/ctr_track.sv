@@ -162,6 +162,36 @@ module ctr_track
     end
   end
 
+  // Count down from each channel's last record
+  // A stop of a channel with a window outstanding waits until the count runs
+  // out. Under the bus bound the record has then left its DMA queue, so the
+  // aborted window's record cannot meet it there, and the stop's timing does not
+  // depend on the bus.
+  localparam int unsigned QUIET_W = $clog2(RECORD_WAIT + 1);
+
+  logic [NUM_CHANNELS-1:0][QUIET_W-1:0] quiet_count_q;
+  logic [NUM_CHANNELS-1:0]              quiet_q;
+  logic [   CHAN_SPAN-1:0]              quiet_pad;
+
+  assign quiet_pad = CHAN_SPAN'(quiet_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quiet_count_q <= '0;
+      quiet_q       <= '1;
+    end else begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (record_valid_o && record_o.channel == channel_t'(c)) begin
+          quiet_count_q[c] <= QUIET_W'(RECORD_WAIT);
+          quiet_q[c]       <= 1'b0;
+        end else if (quiet_count_q[c] != '0) begin
+          quiet_count_q[c] <= quiet_count_q[c] - 1'b1;
+          quiet_q[c]       <= quiet_count_q[c] == QUIET_W'(1);
+        end
+      end
+    end
+  end
+
   // Collect start and stop requests
   logic     [NUM_CHANNELS-1:0] start_request;
   logic     [NUM_CHANNELS-1:0] stop_request;
@@ -175,7 +205,7 @@ module ctr_track
       start_request[c] = chan_cfg_i[c].enable && !running_q[c] && !outstanding_q[c] &&
           !inflight_q[c] && !stop_pending_q[c];
       stop_request[c] = (!chan_cfg_i[c].enable || stop_pending_q[c]) && running_q[c] &&
-          !inflight_q[c] && !(outstanding_q[c] && queued_q[c]);
+          !inflight_q[c] && !(outstanding_q[c] && !quiet_q[c]);
     end
     start_any = |start_request;
     stop_any = |stop_request;
@@ -701,11 +731,9 @@ module ctr_track
   // held passes, then for at most one result and two hand-offs of the channel
   // already at the head of their streams, and every pass of these can wait for
   // one input of each other channel. A channel with a window outstanding then
-  // waits for its last record to leave the DMA queue, which the bus bound of
-  // the specification puts within QUEUE_WAIT cycles of the record.
-  localparam int unsigned QUEUE_WAIT = 197_185;
+  // waits out the count of its last record.
   localparam int unsigned STOP_HOLD_MAX = (PASS_CYCLES + NUM_CHANNELS) *
-      (int'(MAX_PASSES) + HOLD_MAX + 2 * int'(HANDOFF_PASSES) + 3) + QUEUE_WAIT;
+      (int'(MAX_PASSES) + HOLD_MAX + 2 * int'(HANDOFF_PASSES) + 3) + RECORD_WAIT;
 
   // Keep the epoch of the last pass inside the token's lead field
   if (UPDATE_EPOCH + LEAD_STEP * int'(MAX_PASSES) >= 2 ** EPOCH_LEAD_W) begin : g_lead_check
@@ -766,6 +794,7 @@ module ctr_track
   `CTR_ASSERT(queue_bound_a, 32'(fifo_count) <= NUM_CHANNELS)
   `CTR_ASSERT(result_hold_a, 32'(result_wait_q) <= RESULT_HOLD_MAX)
   `CTR_ASSERT(stop_start_a, take_start |-> !stop_pending_q[take_channel])
+  `CTR_ASSERT(stop_quiet_a, take_stop |-> !outstanding_pad[take_channel] || quiet_pad[take_channel])
   `CTR_ASSERT(stop_flags_a, (stop_pending_q & ~(running_q | starting_q)) == '0)
   `CTR_ASSERT(held_later_a,
               skid_valid_q && skid_q.held |-> !skid_q.first && skid_q.op != OP_HANDOFF)

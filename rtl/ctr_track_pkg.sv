@@ -24,6 +24,10 @@ package ctr_track_pkg;
   localparam int unsigned HOLD_MAX = 2_701;
   localparam int unsigned HOLD_W = $clog2(HOLD_MAX + 1);
 
+  // Cycles from a record until the stop of its channel, beyond the record's
+  // longest stay in the DMA queue under the bus bound
+  localparam int unsigned RECORD_WAIT = 197_185;
+
   // Epoch lead of a token, up to UPDATE_EPOCH plus LEAD_STEP for each tested pass
   localparam int unsigned EPOCH_LEAD_W = 22;
 
