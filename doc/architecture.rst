@@ -179,6 +179,6 @@ full, disabled, or stopped by a bus error. The DMA shows on
 ``record_queued_o`` which channels have a record in each client's queue. The
 tracking bank holds a channel's next window that cannot settle while the
 channel has a record in its owner's queue, for at most ``HOLD_MAX`` passes,
-and stops a channel with a window outstanding only ``RECORD_WAIT`` cycles
-after its last record (see "Windows that cannot settle" and "Enable and
+and stops a channel with a window outstanding only when that record has left
+or ``RECORD_WAIT`` cycles after it (see "Windows that cannot settle" and "Enable and
 disable" in the tracking chapter).

@@ -584,7 +584,9 @@ takes 73 cycles, and a window is tested after at most ``HOLD_MAX`` held
 passes, so a tested window takes at most 2,702 × 73 = 197,246 cycles, less
 than the 197,248 cycles by which the epoch moves. The epochs, and with them
 the windows that are opened and the records, therefore do not depend on the
-bus, except where a stop ends a catch-up or a hand-off meets one.
+bus, except where a stop ends a catch-up, a stop waits for its channel's
+last record (see "Enable and disable") or a hand-off meets a catch-up (see
+"Order of inputs").
 ``LEAD_STEP`` matters only from the
 second tested window of a catch-up (*p* ≥ 1), so a channel whose windows are
 spaced as the scheduler's waiting bound asks is not affected by it.
@@ -855,12 +857,13 @@ Otherwise it cannot settle and yields its miss record with sequence number
 window that is opened has the next free sequence number.
 
 A channel is stopped when ``chan_cfg_i[c].enable`` is low and the channel is
-running. A channel with a window outstanding is stopped only once
-``RECORD_WAIT`` cycles have passed since its last record left the bank
-(``record_valid_o``). Under the bus bound that record has then left its
-client's queue (see "Rings and the DMA" in the interface chapter), so the
-outstanding window's record never enters the queue beside it, and the time
-of the stop does not depend on the bus. The
+running. A channel with a window outstanding is stopped only while
+``record_queued_i[chan_owner_i[c]][c]`` is low, or once ``RECORD_WAIT``
+cycles have passed since its last record left the bank (``record_valid_o``),
+by when under the bus bound that record has left its client's queue (see
+"Rings and the DMA" in the interface chapter). So the outstanding window's
+record never enters the queue beside an earlier record of the channel, and a
+bus beyond the bound delays a stop by at most ``RECORD_WAIT``. The
 generation changes, the lock state becomes ``LOCK_ACQUIRING``, a
 pending hand-off is dropped, and if a window is outstanding
 ``abort_valid_o`` is pulsed for slot *c*. The outstanding window still yields
@@ -877,8 +880,8 @@ the aborted window's record. A pending stop waits for the channel's input in
 the datapath, for at most one result and two hand-offs of the channel that
 reach the head of their streams first, for the inputs of the other
 channels ahead of it in the order below, for at most one run of held passes
-(see "Windows that cannot settle") and, with a window outstanding, for
-``RECORD_WAIT`` cycles after the channel's last record. The stop therefore
+(see "Windows that cannot settle") and, with a window outstanding, for at
+most ``RECORD_WAIT`` cycles after the channel's last record. The stop therefore
 leaves the datapath within
 (``MAX_PASSES`` + ``HOLD_MAX`` + 2 ``HANDOFF_PASSES`` + 3)(73 + 24) +
 ``RECORD_WAIT`` = 496,624 cycles of the first low cycle on any bus, and an
@@ -896,8 +899,8 @@ The datapath takes at most one input per cycle, in this priority:
 #. a stop, lowest channel first,
 #. a start, lowest channel first.
 
-A stop that waits for its channel's token or for ``RECORD_WAIT``, and a start
-that waits for a stop, is not a candidate, so it never holds up the stops
+A stop that waits for its channel's token or record, and a start that waits
+for a stop, is not a candidate, so it never holds up the stops
 and starts of other channels.
 
 An input is taken only if no other input of its channel is in the datapath,

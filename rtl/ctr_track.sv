@@ -163,10 +163,10 @@ module ctr_track
   end
 
   // Count down from each channel's last record
-  // A stop of a channel with a window outstanding waits until the count runs
-  // out. Under the bus bound the record has then left its DMA queue, so the
-  // aborted window's record cannot meet it there, and the stop's timing does not
-  // depend on the bus.
+  // A stop of a channel with a window outstanding waits while the record is
+  // queued, but no longer than the count, by when under the bus bound the record
+  // has left. A bus beyond the bound then costs at most a dropped record, never a
+  // stop that waits for good.
   localparam int unsigned QUIET_W = $clog2(RECORD_WAIT + 1);
 
   logic [NUM_CHANNELS-1:0][QUIET_W-1:0] quiet_count_q;
@@ -205,7 +205,7 @@ module ctr_track
       start_request[c] = chan_cfg_i[c].enable && !running_q[c] && !outstanding_q[c] &&
           !inflight_q[c] && !stop_pending_q[c];
       stop_request[c] = (!chan_cfg_i[c].enable || stop_pending_q[c]) && running_q[c] &&
-          !inflight_q[c] && !(outstanding_q[c] && !quiet_q[c]);
+          !inflight_q[c] && !(outstanding_q[c] && queued_q[c] && !quiet_q[c]);
     end
     start_any = |start_request;
     stop_any = |stop_request;
@@ -731,7 +731,7 @@ module ctr_track
   // held passes, then for at most one result and two hand-offs of the channel
   // already at the head of their streams, and every pass of these can wait for
   // one input of each other channel. A channel with a window outstanding then
-  // waits out the count of its last record.
+  // waits for its last record to leave the queue or its count to run out.
   localparam int unsigned STOP_HOLD_MAX = (PASS_CYCLES + NUM_CHANNELS) *
       (int'(MAX_PASSES) + HOLD_MAX + 2 * int'(HANDOFF_PASSES) + 3) + RECORD_WAIT;
 
@@ -794,7 +794,9 @@ module ctr_track
   `CTR_ASSERT(queue_bound_a, 32'(fifo_count) <= NUM_CHANNELS)
   `CTR_ASSERT(result_hold_a, 32'(result_wait_q) <= RESULT_HOLD_MAX)
   `CTR_ASSERT(stop_start_a, take_start |-> !stop_pending_q[take_channel])
-  `CTR_ASSERT(stop_quiet_a, take_stop |-> !outstanding_pad[take_channel] || quiet_pad[take_channel])
+  `CTR_ASSERT(
+      stop_quiet_a,
+      take_stop |-> !outstanding_pad[take_channel] || !queued_pad[take_channel] || quiet_pad[take_channel])
   `CTR_ASSERT(stop_flags_a, (stop_pending_q & ~(running_q | starting_q)) == '0)
   `CTR_ASSERT(held_later_a,
               skid_valid_q && skid_q.held |-> !skid_q.first && skid_q.op != OP_HANDOFF)
