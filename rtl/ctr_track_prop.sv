@@ -662,14 +662,15 @@ module ctr_track_prop
 
   // verilator lint_on UNUSEDSIGNAL
 
-  // One token per channel in the datapath
+  // One token per channel in the datapath, besides a discarded hand-off
   // The assertions sample rst_ni in their disable clause, which lint takes for a
   // synchronous use of the asynchronous reset.
   // verilator lint_off SYNCASYNCNET
   for (genvar s = 1; s <= LAST; s++) begin : g_unique
     for (genvar u = s + 1; u <= LAST; u++) begin : g_pair
       `CTR_ASSERT(channel_unique_a,
-                  valid_q[s] && valid_q[u] |-> tok_q[s].channel != tok_q[u].channel)
+                  valid_q[s] && valid_q[u] && !tok_q[s].discard && !tok_q[u].discard |->
+                      tok_q[s].channel != tok_q[u].channel)
     end
   end
 
@@ -688,8 +689,9 @@ module ctr_track_prop
   logic  centre_check;
   freq_t centre_next;
 
-  assign centre_check = valid_q[ST_FNEXT] && tok_q[ST_FNEXT].op != OP_HANDOFF &&
-      tok_q[ST_FNEXT].lock_final == LOCK_ACQUIRING;
+  assign centre_check = valid_q[ST_FNEXT] && propagates(
+      tok_q[ST_FNEXT]
+  ) && tok_q[ST_FNEXT].op != OP_HANDOFF && tok_q[ST_FNEXT].lock_final == LOCK_ACQUIRING;
   assign centre_next = tok_q[ST_FNEXT].freq_next;
 
   `CTR_ASSERT(rate_next_sign_a,

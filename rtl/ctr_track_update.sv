@@ -772,14 +772,15 @@ module ctr_track_update
 
   // verilator lint_on UNUSEDSIGNAL
 
-  // One token per channel in the datapath
+  // One token per channel in the datapath, besides a discarded hand-off
   // The assertions sample rst_ni in their disable clause, which lint takes for a
   // synchronous use of the asynchronous reset.
   // verilator lint_off SYNCASYNCNET
   for (genvar s = 1; s <= LAST; s++) begin : g_unique
     for (genvar u = s + 1; u <= LAST; u++) begin : g_pair
       `CTR_ASSERT(channel_unique_a,
-                  valid_q[s] && valid_q[u] |-> tok_q[s].channel != tok_q[u].channel)
+                  valid_q[s] && valid_q[u] && !tok_q[s].discard && !tok_q[u].discard |->
+                      tok_q[s].channel != tok_q[u].channel)
     end
   end
 
