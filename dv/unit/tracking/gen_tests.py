@@ -2,6 +2,7 @@
 """Write stimulus and expected outputs of the tracking bank unit tests."""
 
 import argparse
+import copy
 import os
 import random
 
@@ -11,6 +12,20 @@ FC = 1_616_000_000
 CN0_GOOD = 45 * 256
 PASS_CYCLES = 73
 RECORD_TO_CHECK = 47
+RECORD_LATENCY = PASS_CYCLES - RECORD_TO_CHECK
+
+# Cycles that a check of the testbench's timing may lie away from this model's
+# estimate, so that the tests never rest on a single cycle
+TIMING_MARGIN = 20
+
+# Stop bound of the specification, from the first low cycle of the enable
+STOP_BOUND = 496_624
+
+# Longest wait of a hand-off behind a catch-up that is not held, and the
+# recirculation of other channels' tokens ahead of any input
+HANDOFF_WAIT = (tm.MAX_PASSES + 2) * (PASS_CYCLES + 24)
+ORDER_WAIT = 24
+ANSWER_CYCLES = PASS_CYCLES + 1
 
 
 class Truth:
@@ -120,15 +135,55 @@ class Scenario:
         if wait:
             self.wait(wait)
 
-    # Record queues that drain one record in the given number of cycles
-    # A catch-up pass is tested 47 cycles after the previous record left the bank
-    # and then every 73 cycles, so the passes held after each record follow, up to
-    # HOLD_MAX. limit is the most records of one channel that a queue may hold.
-    def drain(self, cycles, limit=1):
-        checks = [RECORD_TO_CHECK + PASS_CYCLES * k for k in range(tm.HOLD_MAX + 2)]
-        assert all(abs(check - cycles) > 8 for check in checks), cycles
-        self.bank.hold = min(sum(1 for check in checks if check <= cycles), tm.HOLD_MAX)
-        self.stim.append("drain {:x} {:x}".format(cycles, limit))
+    # Record queues of the DMA, one per client, each holding its head record for the
+    # given number of cycles before it leaves. Without a command a record leaves 6
+    # cycles after it reaches the head, as one burst at full bus speed.
+    def queue(self, client, cycles):
+        assert cycles > 0
+        self.stim.append("queue {:x} {:x}".format(client, cycles))
+
+    # Keep every record in the client's queue until release, as a stalled bus does
+    def freeze(self, client):
+        self.stim.append("freeze {:x}".format(client))
+
+    def release(self, client, cycles):
+        self.stim.append("release {:x} {:x}".format(client, cycles))
+
+    # Also flag a correlator result's record that enters beside its channel's record
+    def strict(self):
+        self.stim.append("strict 1")
+
+    # Checks of the testbench's monitors, each at the point of the stimulus it stands in
+    def longest(self, records):
+        self.stim.append("longest {:x}".format(records))
+
+    def overruns(self, records):
+        self.stim.append("overruns {:x}".format(records))
+
+    def abort_wait(self, c, cycles):
+        self.stim.append("abortwait {:x} {:x}".format(c, cycles))
+
+    def abort_lag(self, c, cycles):
+        self.stim.append("abortlag {:x} {:x}".format(c, cycles))
+
+    def record_wait(self, c, seq, cycles):
+        self.stim.append("recordwait {:x} {:x} {:x}".format(c, seq, cycles))
+
+    def generation_wait(self, c, cycles):
+        self.stim.append("generation {:x} {:x} {:x}".format(c, self.bank.ch[c].generation, cycles))
+
+    def queued(self, client, c, value):
+        self.stim.append("queued {:x} {:x} {:x}".format(client, c, value))
+
+    def generation_is(self, c, generation):
+        self.stim.append("generationis {:x} {:x}".format(c, generation))
+
+    def busy(self, c, value):
+        self.stim.append("busy {:x} {:x}".format(c, value))
+
+    def handoff_timing(self, c, least_wait, most_wait, answer):
+        self.stim.append("handoffcheck {:x} {:x} {:x} {:x}".format(c, least_wait, most_wait,
+                                                                   answer))
 
     def wait(self, cycles):
         self.stim.append("wait {:x}".format(cycles))
@@ -198,12 +253,12 @@ class Scenario:
             self.wait(wait)
         return res
 
-    def handoff(self, c, generation, handoff_time, toa, freq, rate, wait=3000):
+    def handoff(self, c, generation, handoff_time, toa, freq, rate, wait=3000, held=False):
         self.stim.append("handoff {:x} {:x} {:x} {:x} {:x} {:x} {:x}".format(
             c, generation, handoff_time, toa, tm.mask(freq, 32), tm.mask(rate, 32), CN0_GOOD))
         self.emit(self.bank.handoff(dict(channel=c, generation=generation,
                                          handoff_time=handoff_time, toa=toa, freq=freq,
-                                         rate=rate), self.active[c]))
+                                         rate=rate), self.active[c], held=held))
         self.wait(wait)
 
     def reset(self, cycles=5):
@@ -1038,15 +1093,46 @@ def test_catch_up(seed, carrier_phase):
     return sc
 
 
+def lone_catch_up(delay, stop, windows, result=False):
+    """Records of unsettled windows that the catch-up of a channel writes, counted
+    from the cycle its first pass is taken, with a stop pending from cycle stop and
+    each of its records queued for delay cycles. Returns the count and whether a
+    closing pass ended the catch-up."""
+    last = RECORD_LATENCY if result else None
+    check = PASS_CYCLES
+    records = 0
+    held = 0
+    while True:
+        # The bank reads its registered copy of the bit, one cycle old
+        queued = last is not None and last < check - 1 <= last + delay
+        if last is not None:
+            assert abs(check - 1 - (last + delay)) > TIMING_MARGIN, (check, last, delay)
+        if held:
+            assert abs(stop - check) > TIMING_MARGIN, (stop, check)
+        if queued and held < tm.HOLD_MAX:
+            held += 1
+            check += PASS_CYCLES
+            continue
+        if held and stop <= check:
+            return records + 1, True
+        records += 1
+        if records == windows:
+            return records, False
+        last = check + RECORD_LATENCY
+        held = 0
+        check += PASS_CYCLES
+
+
 def test_queue_hold(seed, carrier_phase):
-    """Catch-up records of a start and of a result meet record queues that drain
-    one record in 150 cycles, slower than the bank tests windows. Each further
-    window waits until its client's queue is empty, so no queue holds more than
-    one record of the channel, and the epoch moves only for tested windows. A
-    queue slower than HOLD_MAX held passes then lets each window be tested after
-    HOLD_MAX holds, with its update still in time."""
+    """Catch-up records of a start and of a result meet record queues that hold
+    each record for 150 cycles, longer than the bank takes to test a window. Each
+    further window waits until the channel's own record has left, so no queue
+    holds two records of the channel, and the epoch moves only for tested
+    windows. A queue slower than HOLD_MAX held passes then lets each window be
+    tested after HOLD_MAX holds, with its update still in time."""
     sc = start_scenario("queue_hold", seed, carrier_phase)
-    sc.drain(150)
+    for client in (0, 1):
+        sc.queue(client, 150)
     period = 32_768
     now = 40_000_000
     sc.set_now(now)
@@ -1076,19 +1162,18 @@ def test_queue_hold(seed, carrier_phase):
         tested = sc.window[c]["seq"] - tm.MAX_PASSES - 1
         assert tested > 40, tested
         assert sc.update[c]["epoch"] == tm.mask(close + tm.EPOCH + tm.LEAD_STEP * tested, 48)
-    print("tracking model: queue_hold with {} held passes after each record".format(
-        sc.bank.hold))
 
     # The channels go on from the window that settled
     for c, warm in cases:
         sc.result(c, status=tm.CORR_OK if warm else tm.CORR_EMPTY, wait=0)
     sc.wait(300)
-    sc.stim.append("longest 1")
+    sc.longest(1)
+    sc.overruns(0)
 
-    # A queue that drains one record in 199,000 cycles outlasts HOLD_MAX holds, so
-    # a channel started 3 periods back has up to two records queued at a time
-    sc.drain(199_000, limit=2)
-    assert sc.bank.hold == tm.HOLD_MAX
+    # A queue that holds each record for 199,000 cycles outlasts HOLD_MAX holds, so
+    # every record of a channel started 3 periods back after its first enters
+    # beside the one before it
+    sc.queue(2, 199_000)
     now = tm.mask(now + 3 * period, 48)
     sc.set_now(now)
     behind = tm.mask(now - 3 * period, 48)
@@ -1096,22 +1181,26 @@ def test_queue_hold(seed, carrier_phase):
     sc.write_cfg(2, tracking_cfg(period, behind, 0.0, 0.0, warm=1, owner=2), wait=0)
     opened = sc.window[2]["seq"]
     assert opened > 2, opened
+    records, closed = lone_catch_up(199_000, 1 << 40, opened)
+    assert records == opened and not closed
     sc.wait(opened * (tm.HOLD_MAX + 1) * PASS_CYCLES + 1_000)
-    sc.stim.append("longest 2")
+    sc.longest(2)
+    sc.overruns(opened - 1)
     assert [r["seq"] for r in channel_records(sc, 2)] == list(range(opened))
     assert sc.update[2]["epoch"] == tm.mask(now + tm.LEAD + tm.LEAD_STEP * opened, 48)
-    print("tracking model: queue_hold tests each window after {} held passes".format(
-        sc.bank.hold))
+    print("tracking model: queue_hold tests {} windows after HOLD_MAX holds".format(opened - 1))
     sc.result(2, wait=300)
     return sc
 
 
 def test_queue_shared(seed, carrier_phase):
     """Three channels of one client catch up together while its record queue
-    drains one record in 8,100 cycles. Each channel waits for the records of the
-    others as well, up to 24,300 cycles, and no record is lost or queued twice."""
+    holds each record for 8,100 cycles. Each channel waits only for its own
+    record, which can stand behind those of the other two for up to 24,300
+    cycles, and no record is lost or queued beside another of its channel."""
     sc = start_scenario("queue_shared", seed, carrier_phase)
-    sc.drain(8_100)
+    sc.strict()
+    sc.queue(1, 8_100)
     period = 32_768
     now = 40_000_000
     sc.set_now(now)
@@ -1124,11 +1213,11 @@ def test_queue_shared(seed, carrier_phase):
         sc.truth[c] = Truth(behind, period, 0.0, 0.0)
         sc.write_cfg(c, tracking_cfg(period, behind, 0.0, 0.0, warm=1, owner=1), wait=0)
 
-    # Each tested window waits for the queue to empty
+    # Each tested window waits for the channel's record to leave
     opened = sc.window[channels[0]]["seq"]
     assert opened > 4, opened
     sc.wait((opened + 1) * (3 * 8_100 + 2 * PASS_CYCLES))
-    sc.stim.append("longest 3")
+    sc.longest(3)
     for c in channels:
         assert sc.window[c]["seq"] == opened
         assert [r["seq"] for r in channel_records(sc, c)] == list(range(opened))
@@ -1139,15 +1228,19 @@ def test_queue_shared(seed, carrier_phase):
     for c in channels:
         sc.result(c, wait=0)
     sc.wait(300)
+    sc.overruns(0)
     return sc
 
 
 def test_queue_hold_stop(seed, carrier_phase):
-    """A disable that meets a held pass of a start's catch-up lets that pass write
-    the record of the window found unsettled, then ends the start with no window
-    opened and no abort, and a new enable starts over."""
+    """A disable written while a start's catch-up holds does not end the hold.
+    When the channel's record leaves, the closing pass writes the record of the
+    window found unsettled and ends the start with no window opened and no
+    abort, and a new enable starts over."""
     sc = start_scenario("queue_hold_stop", seed, carrier_phase)
-    sc.drain(150, limit=2)
+    sc.strict()
+    delay = 150
+    sc.queue(2, delay)
     period = 32_768
     now = 40_000_000
     sc.set_now(now)
@@ -1155,25 +1248,273 @@ def test_queue_hold_stop(seed, carrier_phase):
     sc.truth[5] = Truth(first, period, 0.0, 0.0)
     cfg = tracking_cfg(period, first, 0.0, 0.0, warm=1, owner=2)
 
-    # Passes 0, 1 and 4 test windows 0 to 2 and write records 0 and 1. The disable
-    # is pending from about cycle 402, so held pass 6 at cycle 438 writes record 2
-    # and ends the start.
-    sc.bank.stop_records = 3
+    # Passes 0, 1 and 4 test windows 0 to 2 and write records 0 and 1, and passes 5
+    # and 6 hold on record 1. The disable is pending from about cycle 402, so the
+    # holds end at cycle 511 and pass 7 writes record 2 as the closing pass.
+    stop = 402
+    records, closed = lone_catch_up(delay, stop, 40)
+    assert (records, closed) == (3, True), (records, closed)
+    sc.bank.close_after = records
     sc.write_cfg(5, cfg, wait=400)
     assert sc.window[5] is None and not sc.bank.ch[5].outstanding
+    assert sc.bank.close_after is None
     sc.ctrl(5, 0, wait=3_000)
-    sc.stim.append("longest 2")
+    sc.longest(1)
+    sc.busy(5, 0)
     assert [r["seq"] for r in channel_records(sc, 5)] == [0, 1, 2]
     assert not any(stream == "abort" for stream in (e.split()[0] for e in sc.exp))
 
     # Enable again from a START that settles at once
-    sc.stim.append("drain 0 1")
-    sc.bank.hold = 0
+    sc.queue(2, 6)
     start = tm.mask(now + 100_000, 48)
     sc.truth[5] = Truth(start, period, 0.0, 0.0)
     sc.write_cfg(5, cfg.copy(start=start, enable=1), wait=400)
     assert sc.window[5]["seq"] == 0
     sc.result(5)
+    sc.overruns(0)
+    return sc
+
+
+def test_stop_queued(seed, carrier_phase):
+    """Stops of channels whose window is outstanding while their previous record
+    is still queued wait until it leaves and then abort, and the aborted record
+    never enters beside it. Stops of channels with nothing queued go at once, and
+    a stop that ends a held catch-up is taken without waiting for the closing
+    record to leave."""
+    sc = start_scenario("stop_queued", seed, carrier_phase)
+    sc.strict()
+    period = 32_768
+    now = 40_000_000
+    sc.set_now(now)
+    start = tm.mask(now + 20_000, 48)
+
+    # Channels 0 to 3 of client 1 and channel 4 of client 2 track from window 0
+    owners = {0: 1, 1: 1, 2: 1, 3: 1, 4: 2}
+    for c, owner in owners.items():
+        sc.truth[c] = Truth(start, period, 500.0 * c, 0.0)
+        sc.write_cfg(c, tracking_cfg(period, start, 500.0 * c, 0.0, warm=c % 2, owner=owner),
+                     wait=0)
+    sc.wait(400)
+
+    # Records 0 of channels 0 to 2 stay in the stalled queue of client 1, and that of
+    # channel 4 leaves its own queue at once
+    sc.freeze(1)
+    for c in (0, 1, 2, 4):
+        sc.result(c, status=tm.CORR_OK if c % 2 else tm.CORR_EMPTY, wait=0)
+    sc.wait(500)
+    for c in (0, 1, 2):
+        sc.queued(1, c, 1)
+
+    # Channel 3 has no record queued and channel 4 none left, so both abort at once
+    generations = {}
+    for c in owners:
+        generations[c] = sc.bank.ch[c].generation
+        sc.ctrl(c, 0)
+    for c in (3, 4):
+        sc.abort_wait(c, 2 * ANSWER_CYCLES + ORDER_WAIT)
+        sc.result(c, status=tm.CORR_ABORTED, wait=0)
+
+    # The others hold their stops while the queue stalls
+    sc.wait(20_000)
+    for c in (0, 1, 2):
+        sc.busy(c, 1)
+        sc.generation_is(c, generations[c])
+
+    # Each stop is taken once the channel's record has left, while the records of
+    # the others may still be queued
+    delay = 3_000
+    sc.release(1, delay)
+    for c in (0, 1, 2):
+        sc.abort_wait(c, 3 * delay + 1_000)
+        sc.abort_lag(c, ANSWER_CYCLES + ORDER_WAIT + 2)
+        sc.result(c, status=tm.CORR_ABORTED, wait=0)
+    sc.wait(2_000)
+    for c in owners:
+        sc.busy(c, 0)
+        assert [r["seq"] for r in channel_records(sc, c)] == ([0] if c == 3 else [0, 1])
+        assert channel_records(sc, c)[-1]["miss_reason"] == tm.MISS_ABORTED
+
+    # A start 40 periods back holds on its first record in the stalled queue of
+    # client 3. The stop written then waits for the hold, and the closing pass
+    # writes record 1, after which the stop goes without an abort while that
+    # record is still queued.
+    sc.freeze(3)
+    first = tm.mask(now - 40 * period, 48)
+    sc.truth[5] = Truth(first, period, 0.0, 0.0)
+    sc.bank.close_after = 2
+    sc.write_cfg(5, tracking_cfg(period, first, 0.0, 0.0, warm=1, owner=3), wait=1_000)
+    assert sc.bank.close_after is None and sc.window[5] is None
+    sc.queued(3, 5, 1)
+    sc.ctrl(5, 0, wait=3_000)
+    sc.busy(5, 1)
+    delay = 30_000
+    sc.release(3, delay)
+    sc.record_wait(5, 1, delay + 2 * PASS_CYCLES + TIMING_MARGIN)
+    sc.generation_wait(5, RECORD_TO_CHECK + ORDER_WAIT + 2 * ANSWER_CYCLES)
+    sc.queued(3, 5, 1)
+    sc.wait(200)
+    sc.busy(5, 0)
+    assert [r["seq"] for r in channel_records(sc, 5)] == [0, 1]
+    sc.wait(delay)
+    sc.overruns(0)
+    return sc
+
+
+def test_hold_stop_wait(seed, carrier_phase):
+    """Stops written while the catch-ups of 24 channels of one client hold on
+    their first records, in a queue that holds each record for 2,000 cycles.
+    The holds go on, each channel writes exactly one closing record once its
+    record has left, and no channel aborts or writes a record beside its own."""
+    sc = start_scenario("hold_stop_wait", seed, carrier_phase)
+    sc.strict()
+    rng = random.Random(seed * 7_331 + 3)
+    client = 2
+    delay = 2_000
+    sc.queue(client, delay)
+    now = 2_000_000_000
+    sc.set_now(now)
+
+    # Channels with START 40 periods back, started one after another
+    for c in range(tm.NUM_CHANNELS):
+        period = rng.randint(20_000_000, 28_124_000)
+        first = tm.mask(now + 20_000 - 40 * period, 48)
+        doppler = rng.uniform(-39_000.0, 39_000.0)
+        rate = rng.uniform(-400.0, 400.0)
+        sc.truth[c] = Truth(first, period, doppler, rate)
+        cfg = tracking_cfg(period, first, doppler, rate, warm=rng.randint(0, 1), owner=client,
+                           decim=rng.randint(64, 256), offsets=rng.randint(10, 64))
+        sc.bank.close_after = 2
+        sc.write_cfg(c, cfg, wait=0)
+        assert sc.bank.close_after is None and sc.window[c] is None
+
+    # The starts' first records are queued within about 250 cycles, and the first
+    # leaves after 2,000, so the stops arrive while every catch-up holds
+    sc.wait(1_400)
+    for c in range(tm.NUM_CHANNELS):
+        sc.ctrl(c, 0)
+    sc.wait(2 * tm.NUM_CHANNELS * delay + 1_000)
+    sc.longest(tm.NUM_CHANNELS)
+    sc.overruns(0)
+    for c in range(tm.NUM_CHANNELS):
+        sc.busy(c, 0)
+        assert [r["seq"] for r in channel_records(sc, c)] == [0, 1]
+    assert not any(e.split()[0] in ("abort", "open", "upd") for e in sc.exp)
+    return sc
+
+
+def test_handoff_held(seed, carrier_phase):
+    """A hand-off of a channel whose catch-up holds is discarded at once and
+    leaves the channel as it was, and one of a channel whose catch-up is not held
+    waits for the catch-up and is then searched as usual."""
+    sc = start_scenario("handoff_held", seed, carrier_phase)
+    sc.strict()
+    period = 32_768
+    now = 40_000_000
+    sc.set_now(now)
+
+    # Acquiring channel 6 of client 3 whose window 0 closes 4 periods late
+    start = tm.mask(now + 40_000, 48)
+    sc.truth[6] = Truth(start, period, 0.0, 0.0)
+    sc.write_cfg(6, tracking_cfg(period, start, 0.0, 0.0, warm=0, owner=3), wait=400)
+    window = sc.window[6]
+    sc.freeze(3)
+    sc.result(6, status=tm.CORR_EMPTY, close_time=tm.mask(window["start"] + 4 * period, 48),
+              wait=1_000)
+    skipped = sc.window[6]["seq"] - 1
+    assert skipped > 3, skipped
+
+    # A hand-off that the catch-up's outstanding window would accept
+    outstanding = sc.window[6]
+    generation = sc.bank.ch[6].generation
+    handoff = dict(channel=6, generation=generation, handoff_time=outstanding["start"],
+                   toa=(outstanding["start"] + 8 * 64 - period) << 6, freq=0, rate=0)
+    probe = copy.deepcopy(sc.bank).handoff(handoff, sc.active[6])
+    assert probe[0][2]["accepted"] == 1, probe
+    sc.handoff(6, generation, handoff["handoff_time"], handoff["toa"], 0, 0, wait=500,
+               held=True)
+    sc.handoff_timing(6, 0, ORDER_WAIT, ANSWER_CYCLES)
+    assert sc.acks[-1]["accepted"] == 0
+
+    # The catch-up goes on once the result's record leaves
+    sc.release(3, 800)
+    sc.wait(skipped * (800 + 2 * PASS_CYCLES) + 2_000)
+    for _ in range(2):
+        sc.result(6, status=tm.CORR_EMPTY, wait=1_000)
+    assert not sc.bank.ch[6].pending and sc.bank.ch[6].lock == tm.ACQUIRING
+
+    # Acquiring channel 9 of client 0, whose catch-up of about 200 windows is not held
+    start = tm.mask(now + 60_000, 48)
+    sc.truth[9] = Truth(start, period, 0.0, 0.0)
+    sc.write_cfg(9, tracking_cfg(period, start, 0.0, 0.0, warm=0, owner=0), wait=400)
+    window = sc.window[9]
+    sc.result(9, status=tm.CORR_EMPTY, close_time=tm.mask(window["start"] + 125 * period, 48),
+              wait=300)
+    skipped = sc.window[9]["seq"] - 1
+    assert skipped > 150, skipped
+
+    # The hand-off waits for the rest of the catch-up, then finds its window
+    outstanding = sc.window[9]
+    sc.handoff(9, sc.bank.ch[9].generation, outstanding["start"],
+               (outstanding["start"] + 8 * 64 - period) << 6, 0, 0, wait=500)
+    assert sc.acks[-1]["accepted"] == 1 and sc.acks[-1]["seq"] == outstanding["seq"] + 1
+    least = (skipped - 10) * PASS_CYCLES
+    answer = ANSWER_CYCLES + PASS_CYCLES * (sc.bank.search_passes - 1)
+    sc.handoff_timing(9, least, HANDOFF_WAIT, answer)
+    print("tracking model: handoff_held searches {} windows, answer {} cycles after the "
+          "hand-off is taken".format(sc.bank.search_passes, answer))
+    sc.result(9, status=tm.CORR_EMPTY)
+    assert sc.window[9]["kind"] == tm.WIN_TRACK
+    for _ in range(2):
+        sc.result(9)
+    sc.overruns(0)
+    return sc
+
+
+def test_restart_paced(seed, carrier_phase):
+    """All 24 channels of one client stopped and restarted again and again while
+    their previous records are still queued. Each stop waits for its channel's
+    record, every window yields one record, no record enters beside another of
+    its channel and the queue never overflows."""
+    sc = start_scenario("restart_paced", seed, carrier_phase)
+    sc.strict()
+    client = 1
+    delay = 1_000
+    sc.queue(client, delay)
+    period = 32_768
+    now = 40_000_000
+    sc.set_now(now)
+    start = tm.mask(now + 50_000, 48)
+    channels = range(tm.NUM_CHANNELS)
+    for c in channels:
+        sc.truth[c] = Truth(start, period, 100.0 * c, 0.0)
+        sc.write_cfg(c, tracking_cfg(period, start, 100.0 * c, 0.0, warm=c % 2, owner=client),
+                     wait=0)
+    sc.wait(400)
+    for c in channels:
+        sc.result(c, status=tm.CORR_OK if c % 2 else tm.CORR_EMPTY, wait=0)
+
+    # Enable low for one cycle, a few cycles, and then for good
+    rounds = [0, 5, 0, 40, 0, None]
+    for low in rounds:
+        for c in channels:
+            sc.ctrl(c, 0, wait=low or 0)
+            if low is not None:
+                sc.ctrl(c, 1)
+        for c in channels:
+            sc.abort_wait(c, STOP_BOUND)
+            sc.result(c, status=tm.CORR_ABORTED, wait=0)
+
+        # Let the last restart be taken, because an enable that is low only before
+        # the start is no stop
+        sc.wait(400)
+    sc.wait(tm.NUM_CHANNELS * delay + 1_000)
+    sc.longest(tm.NUM_CHANNELS)
+    sc.overruns(0)
+    for c in channels:
+        sc.busy(c, 0)
+        seqs = [r["seq"] for r in channel_records(sc, c)]
+        assert seqs == [0, 1] + [0] * (len(rounds) - 1), (c, seqs)
+        assert all(r["miss_reason"] == tm.MISS_ABORTED for r in channel_records(sc, c)[1:])
     return sc
 
 
@@ -1271,6 +1612,10 @@ TESTS = {
     "queue_hold_stop": test_queue_hold_stop,
     "queue_shared": test_queue_shared,
     "warm_write": test_warm_write,
+    "stop_queued": test_stop_queued,
+    "hold_stop_wait": test_hold_stop_wait,
+    "handoff_held": test_handoff_held,
+    "restart_paced": test_restart_paced,
 }
 
 

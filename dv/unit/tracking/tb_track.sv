@@ -10,6 +10,17 @@ module tb_track;
 
   localparam int unsigned TIMEOUT_CYCLES = 5_000_000;
   localparam int unsigned RECORD_LATENCY = 26;
+  localparam int unsigned PASS_CYCLES = 73;
+  localparam int unsigned ANSWER_CYCLES = 74;
+  localparam int unsigned HOLD_MAX = 2_701;
+  localparam int unsigned DEFAULT_SERVICE = 6;
+
+  // A record written this long after its channel's previous one comes from a
+  // window whose holds ran out, which only a bus beyond its bound allows
+  localparam longint HOLD_RECORD_GAP = longint'(HOLD_MAX + 1) * longint'(PASS_CYCLES);
+
+  // Stop bound, from the first low cycle of the enable
+  localparam longint STOP_BOUND = 496_624;
 
   logic                            clk_i;
   logic                            rst_ni;
@@ -47,7 +58,7 @@ module tb_track;
   record_t                         record;
   logic                            lock_lost_valid;
   channel_t                        lock_lost_channel;
-  logic         [ NUM_CLIENTS-1:0] record_queue_empty;
+  logic         [ NUM_CLIENTS-1:0][NUM_CHANNELS-1:0] record_queued;
 
   ctr_track #(
       .CARRIER_PHASE_EN(CARRIER_PHASE_EN)
@@ -86,7 +97,7 @@ module tb_track;
       .record_o           (record),
       .lock_lost_valid_o  (lock_lost_valid),
       .lock_lost_channel_o(lock_lost_channel),
-      .record_queue_empty_i(record_queue_empty)
+      .record_queued_i    (record_queued)
   );
 
   // Clock
@@ -110,6 +121,7 @@ module tb_track;
   end
 
   // Expected outputs by stream and key
+  string test_name;
   string expected[string][$];
   int    segment;
   logic  just_reset;
@@ -202,80 +214,195 @@ module tb_track;
     end
   end
 
-  // Record queues of the DMA, each draining one record in drain_cycles
-  // With drain_cycles 0 the queues are always empty. A record that meets a full
-  // queue would be dropped, and a channel never has more than drain_limit records
-  // in its queue.
-  int     drain_cycles;
-  int     drain_limit;
-  longint queue_cycle;
-  longint queue_leave[NUM_CLIENTS][$];
-  int     queue_channel[NUM_CLIENTS][$];
-  int     queue_longest;
-  int     queue_drops;
+  longint cycle;
 
   always @(posedge clk_i) begin
-    queue_cycle <= queue_cycle + 1;
-    if (!rst_ni || drain_cycles == 0) begin
+    cycle <= cycle + 1;
+  end
+
+  // Record queues of the DMA, one per client and served in order. The head record
+  // leaves queue_service cycles after it reached the head, unless its queue is
+  // frozen, and a record that meets a full queue is dropped.
+  int                        queue_service  [NUM_CLIENTS];
+  logic                      queue_frozen   [NUM_CLIENTS];
+  longint                    queue_head_since[NUM_CLIENTS];
+  int                        queue_channel  [NUM_CLIENTS][$];
+  int                        queue_longest;
+  int                        queue_drops;
+  logic                      strict;
+  int                        beside;
+  int                        overruns;
+  int                        overruns_allowed;
+  longint                    last_record_cycle[NUM_CHANNELS];
+  longint                    last_record_seq[NUM_CHANNELS];
+  logic [RECORD_LATENCY-1:0] result_taken;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
       for (int k = 0; k < NUM_CLIENTS; k++) begin
-        queue_leave[k].delete();
         queue_channel[k].delete();
       end
-      record_queue_empty <= '1;
+      record_queued <= '0;
+      result_taken  <= '0;
     end else begin
+      logic [NUM_CLIENTS-1:0][NUM_CHANNELS-1:0] queued;
+      result_taken <= {result_taken[RECORD_LATENCY-2:0], result_valid && result_ready};
+
+      // Let each served head record leave
       for (int k = 0; k < NUM_CLIENTS; k++) begin
-        while (queue_leave[k].size() > 0 && queue_leave[k][0] <= queue_cycle) begin
-          void'(queue_leave[k].pop_front());
+        if (!queue_frozen[k] && queue_channel[k].size() > 0 &&
+            cycle >= queue_head_since[k] + longint'(queue_service[k])) begin
           void'(queue_channel[k].pop_front());
+          queue_head_since[k] = cycle;
         end
       end
+
+      // Check a new record against its channel's bit, then queue it
       if (record_valid) begin
-        int     k;
-        longint leave;
+        int   k;
+        int   c;
+        logic from_result;
         k = int'(record_client);
-        if (queue_leave[k].size() >= RECORD_QUEUE_DEPTH) begin
+        c = int'(record.channel);
+        from_result = result_taken[RECORD_LATENCY-1];
+        if (record_queued[k][c]) begin
+          beside++;
+          if (!from_result && cycle - last_record_cycle[c] >= HOLD_RECORD_GAP) begin
+            overruns++;
+            $display("tracking %s: record %0d of channel %0d enters beside its earlier record, %0d cycles after it, as its holds ran out",
+                     test_name, record.seq, c, cycle - last_record_cycle[c]);
+          end else if (!from_result || strict) begin
+            errors++;
+            $error("%s record %0d of channel %0d written while a record of the channel is queued for client %0d (%0d cycles after the last)",
+                   from_result ? "result" : "catch-up", record.seq, c, k,
+                   cycle - last_record_cycle[c]);
+          end
+        end
+        last_record_cycle[c] = cycle;
+        last_record_seq[c]   = longint'(record.seq);
+        if (queue_channel[k].size() >= RECORD_QUEUE_DEPTH) begin
           queue_drops++;
           errors++;
-          $error("record of channel %0d meets the full queue of client %0d", record.channel, k);
+          $error("record of channel %0d meets the full queue of client %0d", c, k);
         end else begin
-          int queued;
-          queued = 0;
-          foreach (queue_channel[k][i]) begin
-            if (queue_channel[k][i] == int'(record.channel)) begin
-              queued++;
-            end
+          if (queue_channel[k].size() == 0) begin
+            queue_head_since[k] = cycle;
           end
-          if (queued >= drain_limit) begin
-            errors++;
-            $error("channel %0d already has %0d records in the queue of client %0d",
-                   record.channel, queued, k);
-          end
-          leave = queue_cycle + longint'(drain_cycles);
-          if (queue_leave[k].size() > 0 && queue_leave[k][$] + longint'(drain_cycles) > leave) begin
-            leave = queue_leave[k][$] + longint'(drain_cycles);
-          end
-          queue_leave[k].push_back(leave);
-          queue_channel[k].push_back(int'(record.channel));
-          if (queue_leave[k].size() > queue_longest) begin
-            queue_longest = queue_leave[k].size();
+          queue_channel[k].push_back(c);
+          if (queue_channel[k].size() > queue_longest) begin
+            queue_longest = queue_channel[k].size();
           end
         end
       end
+
+      // Show which channels have a record in each queue, from the next cycle
+      queued = '0;
       for (int k = 0; k < NUM_CLIENTS; k++) begin
-        record_queue_empty[k] <= (queue_leave[k].size() == 0);
+        for (int i = 0; i < queue_channel[k].size(); i++) begin
+          queued[k][queue_channel[k][i]] = 1'b1;
+        end
+      end
+      record_queued <= queued;
+    end
+  end
+
+  // Bit of each channel in its owner's queue, newest cycle in bit 0
+  logic   [127:0] owned_history[NUM_CHANNELS];
+  longint         owned_fall   [NUM_CHANNELS];
+  int             abort_count  [NUM_CHANNELS];
+  int             abort_used   [NUM_CHANNELS];
+  longint         abort_cycle  [NUM_CHANNELS];
+
+  always @(posedge clk_i) begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      logic owned;
+      owned = record_queued[chan_owner[c]][c];
+      if (!rst_ni) begin
+        owned_history[c] <= '0;
+      end else begin
+        owned_history[c] <= {owned_history[c][126:0], owned};
+        if (owned_history[c][0] && !owned) begin
+          owned_fall[c] <= cycle;
+        end
+      end
+    end
+
+    // Take a stop with a window outstanding only while the bit is low. The stop is
+    // taken 74 cycles before its abort and the bank registers the bit, so check the
+    // cycle before as well.
+    if (rst_ni && abort_valid) begin
+      int c;
+      c = int'(abort_slot);
+      if (owned_history[c][ANSWER_CYCLES-1] || owned_history[c][ANSWER_CYCLES]) begin
+        errors++;
+        $error("stop of channel %0d taken at cycle %0d while a record of the channel is queued",
+               c, cycle - longint'(ANSWER_CYCLES));
+      end
+      abort_count[c]++;
+      abort_cycle[c] <= cycle;
+    end
+  end
+
+  // Time each stop from the first low cycle of a busy channel's enable to its
+  // abort or generation change
+  longint                           stop_since[NUM_CHANNELS];
+  logic        [NUM_CHANNELS-1:0]   enable_seen;
+  generation_t [NUM_CHANNELS-1:0]   generation_seen;
+  longint                           longest_stop;
+
+  always @(posedge clk_i) begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (!rst_ni) begin
+        stop_since[c] <= -1;
+      end else if (stop_since[c] < 0) begin
+        if (enable_seen[c] && !chan_cfg[c].enable && chan_busy[c]) begin
+          stop_since[c] <= cycle;
+        end
+      end else if ((abort_valid && int'(abort_slot) == c) ||
+                   chan_generation[c] != generation_seen[c]) begin
+        if (cycle - stop_since[c] > longest_stop) begin
+          longest_stop <= cycle - stop_since[c];
+        end
+        stop_since[c] <= -1;
+      end else if (cycle - stop_since[c] > STOP_BOUND) begin
+        errors++;
+        $error("stop of channel %0d not taken %0d cycles after the enable fell", c, STOP_BOUND);
+        stop_since[c] <= -1;
+      end
+      enable_seen[c] <= chan_cfg[c].enable;
+    end
+    generation_seen <= chan_generation;
+  end
+
+  // Hand-off wait at the head of its stream, and its answer after it is taken
+  logic   handoff_waiting;
+  longint handoff_since;
+  longint handoff_taken [NUM_CHANNELS];
+  longint handoff_wait  [NUM_CHANNELS];
+  longint handoff_answer[NUM_CHANNELS];
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      handoff_waiting <= 1'b0;
+    end else begin
+      if (handoff_valid && handoff_ready) begin
+        handoff_waiting <= 1'b0;
+        handoff_taken[handoff.channel] <= cycle;
+        handoff_wait[handoff.channel] <= handoff_waiting ? cycle - handoff_since : 0;
+      end else if (handoff_valid && !handoff_waiting) begin
+        handoff_waiting <= 1'b1;
+        handoff_since   <= cycle;
+      end
+      if (handoff_ack_valid) begin
+        handoff_answer[handoff_ack.channel] <= cycle - handoff_taken[handoff_ack.channel];
       end
     end
   end
 
   // Present time advanced from the last 'now' command, one sample per 16 cycles
-  longint cycle;
   longint now_cycle;
   logic   check_epochs;
   int     late_updates;
-
-  always @(posedge clk_i) begin
-    cycle <= cycle + 1;
-  end
 
   // An update must leave before the frame of its epoch sample
   always @(posedge clk_i) begin
@@ -543,8 +670,76 @@ module tb_track;
     just_reset = 1'b1;
   endtask
 
-  string test_name;
   string folder;
+
+  // Wait for the next abort of a channel
+  task automatic abort_wait(input int c, input longint limit);
+    longint since;
+    since = cycle;
+    while (abort_count[c] <= abort_used[c] && cycle - since <= limit) begin
+      @(posedge clk_i);
+      #1;
+    end
+    if (abort_count[c] <= abort_used[c]) begin
+      errors++;
+      $error("tracking %s: no abort of channel %0d within %0d cycles", test_name, c, limit);
+    end else begin
+      abort_used[c]++;
+      $display("tracking %s: abort of channel %0d %0d cycles after the wait began", test_name, c,
+               abort_cycle[c] - since);
+    end
+  endtask
+
+  // Wait for a record of a channel with a given sequence number
+  task automatic record_wait(input int c, input longint seq, input longint limit);
+    longint since;
+    since = cycle;
+    while (last_record_seq[c] != seq && cycle - since <= limit) begin
+      @(posedge clk_i);
+      #1;
+    end
+    if (last_record_seq[c] != seq) begin
+      errors++;
+      $error("tracking %s: no record %0d of channel %0d within %0d cycles", test_name, seq, c,
+             limit);
+    end else begin
+      $display("tracking %s: record %0d of channel %0d %0d cycles after the wait began",
+               test_name, seq, c, last_record_cycle[c] - since);
+    end
+  endtask
+
+  // Wait for a channel's generation to reach a value
+  task automatic generation_wait(input int c, input int value, input longint limit);
+    longint since;
+    since = cycle;
+    while (int'(chan_generation[c]) != value && cycle - since <= limit) begin
+      @(posedge clk_i);
+      #1;
+    end
+    if (int'(chan_generation[c]) != value) begin
+      errors++;
+      $error("tracking %s: generation of channel %0d is %0d, not %0d, %0d cycles on", test_name,
+             c, chan_generation[c], value, limit);
+    end else begin
+      $display("tracking %s: generation %0d of channel %0d after %0d cycles", test_name, value, c,
+               cycle - since);
+    end
+  endtask
+
+  // Compare a value seen by the testbench with the test's expectation
+  function automatic void expect_value(input string what, input longint seen,
+                                       input longint least, input longint most);
+    if (seen < least || seen > most) begin
+      errors++;
+      if (least == most) begin
+        $error("tracking %s: %s is %0d, expected %0d", test_name, what, seen, least);
+      end else begin
+        $error("tracking %s: %s is %0d, expected %0d to %0d", test_name, what, seen, least, most);
+      end
+    end else begin
+      $display("tracking %s: %s is %0d", test_name, what, seen);
+    end
+  endfunction
 
   initial begin
     int    fd;
@@ -565,11 +760,30 @@ module tb_track;
     longest_run = 0;
     longest_wait = 0;
     late_updates = 0;
-    drain_cycles = 0;
-    drain_limit = 1;
-    queue_cycle = 0;
     queue_longest = 0;
     queue_drops = 0;
+    strict = 1'b0;
+    beside = 0;
+    overruns = 0;
+    overruns_allowed = 0;
+    longest_stop = 0;
+    for (int k = 0; k < NUM_CLIENTS; k++) begin
+      queue_service[k] = DEFAULT_SERVICE;
+      queue_frozen[k] = 1'b0;
+      queue_head_since[k] = 0;
+    end
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      last_record_cycle[c] = 0;
+      last_record_seq[c] = -1;
+      owned_fall[c] = -1;
+      abort_count[c] = 0;
+      abort_used[c] = 0;
+      abort_cycle[c] = -1;
+      stop_since[c] = -1;
+      handoff_taken[c] = -1;
+      handoff_wait[c] = -1;
+      handoff_answer[c] = -1;
+    end
     check_epochs = 1'b0;
     cycle = 0;
     now_cycle = 0;
@@ -638,21 +852,98 @@ module tb_track;
           chan_cfg[channel].enable = value[0];
           chan_cfg[channel].warm = warm[0];
         end
-        "drain": begin
-          int unsigned limit;
-          void'($sscanf(line, "drain %h %h", value, limit));
-          drain_cycles = int'(value);
-          drain_limit = int'(limit);
-          $display("tracking %s: record queues drain one record in %0d cycles, %0d per channel",
-                   test_name, drain_cycles, drain_limit);
+        "queue": begin
+          int unsigned client;
+          void'($sscanf(line, "queue %h %h", client, value));
+          @(negedge clk_i);
+          queue_service[client] = int'(value);
+          $display("tracking %s: queue of client %0d holds its head record for %0d cycles",
+                   test_name, client, value);
+        end
+        "freeze": begin
+          void'($sscanf(line, "freeze %h", value));
+          @(negedge clk_i);
+          queue_frozen[value] = 1'b1;
+          $display("tracking %s: queue of client %0d stalls", test_name, value);
+        end
+        "release": begin
+          int unsigned client;
+          void'($sscanf(line, "release %h %h", client, value));
+          @(negedge clk_i);
+          queue_frozen[client] = 1'b0;
+          queue_service[client] = int'(value);
+          queue_head_since[client] = cycle;
+          $display("tracking %s: queue of client %0d, %0d records, goes on at %0d cycles a record",
+                   test_name, client, queue_channel[client].size(), value);
+        end
+        "strict": begin
+          void'($sscanf(line, "strict %h", value));
+          strict = value[0];
+          $display("tracking %s: no record may enter beside a queued record of its channel",
+                   test_name);
         end
         "longest": begin
           void'($sscanf(line, "longest %h", value));
-          if (queue_longest != int'(value)) begin
-            errors++;
-            $error("tracking %s: longest record queue %0d, expected %0d", test_name,
-                   queue_longest, value);
-          end
+          expect_value("longest record queue", queue_longest, value, value);
+        end
+        "overruns": begin
+          void'($sscanf(line, "overruns %h", value));
+          expect_value("count of records whose holds ran out", overruns, value, value);
+          overruns_allowed = int'(value);
+        end
+        "abortwait": begin
+          int unsigned channel;
+          void'($sscanf(line, "abortwait %h %h", channel, value));
+          abort_wait(channel, value);
+        end
+        "abortlag": begin
+          int unsigned channel;
+          void'($sscanf(line, "abortlag %h %h", channel, value));
+          expect_value($sformatf("lag of the abort of channel %0d after its record left", channel),
+                       abort_cycle[channel] - owned_fall[channel], 1, value);
+        end
+        "recordwait": begin
+          int unsigned channel;
+          int unsigned seq;
+          void'($sscanf(line, "recordwait %h %h %h", channel, seq, value));
+          record_wait(channel, seq, value);
+        end
+        "generation": begin
+          int unsigned channel;
+          int unsigned generation;
+          void'($sscanf(line, "generation %h %h %h", channel, generation, value));
+          generation_wait(channel, generation, value);
+        end
+        "generationis": begin
+          int unsigned channel;
+          void'($sscanf(line, "generationis %h %h", channel, value));
+          expect_value($sformatf("generation of channel %0d", channel), chan_generation[channel],
+                       value, value);
+        end
+        "queued": begin
+          int unsigned client;
+          int unsigned channel;
+          void'($sscanf(line, "queued %h %h %h", client, channel, value));
+          expect_value($sformatf("queued bit of channel %0d for client %0d", channel, client),
+                       record_queued[client][channel], value, value);
+        end
+        "busy": begin
+          int unsigned channel;
+          void'($sscanf(line, "busy %h %h", channel, value));
+          expect_value($sformatf("busy flag of channel %0d", channel), chan_busy[channel], value,
+                       value);
+        end
+        "handoffcheck": begin
+          int unsigned channel;
+          int unsigned least;
+          int unsigned most;
+          void'($sscanf(line, "handoffcheck %h %h %h %h", channel, least, most, value));
+          $display("tracking %s: hand-off of channel %0d taken at cycle %0d", test_name, channel,
+                   handoff_taken[channel]);
+          expect_value($sformatf("wait of the hand-off of channel %0d", channel),
+                       handoff_wait[channel], least, most);
+          expect_value($sformatf("answer of the hand-off of channel %0d after it was taken",
+                                 channel), handoff_answer[channel], value, value);
         end
         "wait": begin
           void'($sscanf(line, "wait %h", value));
@@ -684,9 +975,15 @@ module tb_track;
              longest_run);
     $display("tracking %s: longest wait of a result %0d cycles, %0d late updates", test_name,
              longest_wait, late_updates);
-    if (drain_cycles != 0) begin
-      $display("tracking %s: longest record queue %0d, %0d records met a full queue", test_name,
-               queue_longest, queue_drops);
+    $display("tracking %s: longest record queue %0d, %0d records met a full queue", test_name,
+             queue_longest, queue_drops);
+    $display("tracking %s: %0d records entered beside a queued record of their channel, %0d after their holds ran out",
+             test_name, beside, overruns);
+    $display("tracking %s: longest stop %0d cycles", test_name, longest_stop);
+    if (overruns > overruns_allowed) begin
+      errors++;
+      $error("tracking %s: %0d records after holds that ran out, which the test's queues never allow",
+             test_name, overruns - overruns_allowed);
     end
     if (errors != 0) begin
       $error("tracking %s: outputs differ from the model", test_name);

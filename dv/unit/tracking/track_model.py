@@ -171,8 +171,8 @@ class Bank:
 
     def __init__(self, carrier_phase=True):
         self.carrier_phase = carrier_phase
-        self.hold = 0
-        self.stop_records = None
+        self.close_after = None
+        self.search_passes = 0
         self.reset()
 
     def reset(self):
@@ -183,8 +183,8 @@ class Bank:
         self.k = carrier_const(fc)
 
     # Next window of a running channel, from a propagation input
-    # hold is the number of passes held after each pass that emits a record, as the
-    # testbench's record queue gives it for one channel of the client in catch-up
+    # close_after is set by a test whose stop is pending when the holds after the
+    # catch-up's record close_after - 1 end, so the closing pass writes that many
     def _next_window(self, c, cfg, toa, freq, rate, jerk, step, first_epoch, lock_final,
                      generation, seq, pending_after, misses):
         out = []
@@ -210,11 +210,9 @@ class Bank:
                 break
             out.append(("rec", 0, unsettled_record(c, cfg, t2, f2, w2, seq, lock_final, misses)))
 
-            # A stop that meets a held pass lets it write this record, then ends the
-            # catch-up with no window outstanding
-            records = sum(1 for item in out if item[0] == "rec")
-            if self.hold and self.stop_records is not None and records == self.stop_records:
-                self.stop_records = None
+            # End the catch-up with the closing pass's record, leaving no window outstanding
+            if self.close_after is not None and passes + 1 == self.close_after:
+                self.close_after = None
                 ch.outstanding = False
                 self.late_handoff = False
                 return out, None
@@ -390,12 +388,15 @@ class Bank:
         ch.pending = pending_after
         return out, window
 
-    def handoff(self, h, cfg):
+    def handoff(self, h, cfg, held=False):
+        """held: the hand-off reaches the head of its stream while the channel's
+        catch-up is on a held pass, so it is discarded without a search."""
         c = h["channel"]
         ch = self.ch[c]
         accept = (ch.running and ch.outstanding and ch.lock == ACQUIRING and not ch.pending
-                  and ch.generation == h["generation"])
+                  and ch.generation == h["generation"] and not held)
         nack = [("ack", c, dict(channel=c, accepted=0, seq=0))]
+        self.search_passes = 0
         if not accept:
             return nack
         toa, freq, rate, jerk = h["toa"], wrap(h["freq"] << 16, 48), h["rate"], 0
@@ -405,6 +406,7 @@ class Bank:
         passes = 0
         while True:
             toa, freq, rate, jerk = propagate(toa, freq, rate, jerk, cfg.period, cfg.period, self.k)
+            self.search_passes = passes + 1
             start, _ = place(toa, cfg.decim, cfg.offsets)
             beyond = wrap(toa - half, 54) > 0
             if beyond:
