@@ -37,7 +37,7 @@ localparam longint CENTRE_LIMIT = longint'((64'd40_000 << 48) / INPUT_RATE);
 
 // Move the grid on by one step as the predictor does, with no jerk
 function automatic grid_state_t propagate_grid(input grid_state_t state, input longint unsigned step,
-                                               input longint factor);
+                                               input longint factor, input bit acquiring = 1'b1);
   logic signed [127:0] freq;
   logic signed [127:0] rate;
   logic signed [127:0] span;
@@ -56,8 +56,8 @@ function automatic grid_state_t propagate_grid(input grid_state_t state, input l
   next.freq = saturate(freq + ((2 * rate * span) >>> 17), 48);
 
   // Hold the acquiring centre within 40 kHz
-  if (next.freq > CENTRE_LIMIT) next.freq = CENTRE_LIMIT;
-  if (next.freq < -CENTRE_LIMIT) next.freq = -CENTRE_LIMIT;
+  if (acquiring && next.freq > CENTRE_LIMIT) next.freq = CENTRE_LIMIT;
+  if (acquiring && next.freq < -CENTRE_LIMIT) next.freq = -CENTRE_LIMIT;
   next.rate = state.rate;
   return next;
 endfunction
