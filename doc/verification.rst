@@ -476,6 +476,61 @@ the same input sample.
        start: ``STATUS`` shows lock state 0 and windows 0 to 8 yield
        acquiring records with miss reason 1.
      - A start takes enable and warm from one cycle
+   * - ``pacing_stop_catch_up``
+     - Client 3 owns all 24 channels and has a 4,096-record ring, whose
+       ``TAIL`` the test sets to ``HEAD`` every 2,000 cycles. AWREADY is
+       high in one cycle of 513 and WREADY 256 cycles later, and every B
+       response is OKAY 0 to 2,047 cycles after the last beat, which keeps
+       the specification's bus bound. The seed draws each channel's
+       ``PERIOD`` (20,000,000 to 28,124,000), *R* (64 to 256), offsets (10
+       to 64), centre frequency and rate (within ±8,000,000 and
+       ±2\ :sup:`24`, or any 32-bit word for one in eight) and warm bit, and
+       a stop delay of 1,400 to 3,200 cycles. ``START`` lies 40 periods
+       before the sample count plus 20,000 samples, so windows 0 to 40 of
+       every channel cannot settle. The test writes ``CTRL`` = 1 or 3 to
+       channels 0 to 23, one write after another, and after the stop delay,
+       while the first records wait on the bus and the catch-ups hold,
+       ``CTRL`` = 0 to each. ``DROP_COUNT`` must stay 0, every busy bit must
+       clear within the stop bound (496,624 cycles) of its channel's stop,
+       and no tracking slot may get an NCO update. Each channel must yield 1
+       to 41 records with sequence numbers from 0 in ring order, and every
+       record, the closing one included, must have every field of a window
+       that cannot settle. The time of arrival and Doppler follow the
+       carrier-aided propagation from ``START`` and the centre, which is
+       limited to 40 kHz after a cold start, the rate follows the rate
+       centre, lock state and miss reason are pull-in and 5 after a warm
+       start and acquiring and 1 after a cold one, and the other fields are
+       zero. ``HEAD`` must equal the records seen, and the ring must hold
+       at most four records before a ``TAIL`` write. It runs on seeds 1 and
+       2.
+     - A stop that ends held catch-ups of one client loses no record
+   * - ``pacing_stop_tracking``
+     - Client 1, ring and bus as in ``pacing_stop_catch_up``. The 24
+       channels (*R* = 64, 10 offsets, 32 preamble symbols, ``PERIOD``
+       32,768, lock threshold 30 dB-Hz) start warm with one ``START``
+       2,200 samples after the sample count, so window 0 of each is
+       captured. Once every channel has had the NCO update of window 1,
+       which comes with the processing of its window 0 result, the test
+       writes ``CTRL`` = 0 to each while most records of window 0 still
+       wait on the bus. ``DROP_COUNT`` must stay 0, each channel must yield
+       exactly the records of windows 0 and 1 in that order, and each
+       busy bit must clear within twice the stop bound, because the
+       specification bounds the stop but not the close of the aborted
+       window. The record of window 0 must be in pull-in, either measured
+       (C/N0 at least the threshold, misses 0) or a miss with reason 2 (C/N0
+       below the threshold) or 3, with the measured, edge and phase-valid
+       flags to match, no hand-off or retuned flag and misses 1 after a
+       miss. A missed window 0 must carry the time of arrival of ``START``
+       with Doppler, rate and phase zero. The test does not check the time
+       of arrival, Doppler, rate, carrier phase and C/N0 value of a
+       measured record, which come from the correlator, and on the noise
+       stream every window 0 was measured in the runs so far, so the miss
+       rules have not been exercised. The aborted record of window 1 must
+       have lock state acquiring, miss reason 4 and every other field zero,
+       because the abort reaches the window before its first sample. Each
+       channel must have had the NCO updates of windows 0 and 1 alone.
+     - A stop of a channel with a window outstanding waits for its queued
+       record and loses none
 
 Every top-level test compiles ``dv/tb/ctr_probe.f``, which binds four
 probes to ports that the unit chapters specify. ``ctr_acq_probe`` logs the
@@ -1141,6 +1196,8 @@ other rows mostly in the reduced build, which simulates faster.
      - ``case_catch_up_after_result`` (reduced)
    * - Multi-burst collection on consecutive windows
      - ``sched_consecutive_bursts`` (default)
+   * - Stops of channels whose records wait on a slow bus
+     - ``pacing_stop_catch_up``, ``pacing_stop_tracking`` (reduced)
 
 The set runs the ramp combine at the top level in ``sched_capture_first``
 and ``sched_consecutive_bursts``, which check when the results come back and
@@ -1192,6 +1249,15 @@ wall seconds of an 8-job run.
      - 148 (CPU)
      - The moving update epoch after a result and the marked windows are the
        same in both builds.
+   * - ``pacing_stop_catch_up``
+     - 25 (CPU)
+     - The catch-ups, their holds and stops and the records of windows that
+       cannot settle do not depend on the combine or the carrier phase.
+   * - ``pacing_stop_tracking``
+     - 38 (CPU)
+     - The holds of the stops do not depend on the combine. The phase-valid
+       flag of a measured record is checked on the default build in ``make
+       regress``.
 
 A test listed in ``dv/tests/known_failures.txt`` stays in the set. The
 runner prints it as ``KNOWN`` with the reason from the list and does not fail
