@@ -771,10 +771,11 @@ tree before it.
        queue dropped 10 of them from a ring far from full (201 of 251 with
        ready low for 100 to 255 cycles at a time).
      - Serious
-     - The DMA reports per client whether its record queue is empty, and the
-       bank holds a pass that would test a further window of a catch-up
-       while the owner's queue is not empty, for at most ``HOLD_MAX`` passes
-       per window. The bus bound of the no-loss rule is stated in cycles.
+     - The bank holds a pass that would test a further window of a
+       catch-up while the channel's record is in its owner's queue, for at
+       most ``HOLD_MAX`` passes per window (on the whole queue being empty at
+       first, on the channel's own queued bit since LD-6). The bus bound of
+       the no-loss rule is stated in cycles.
      - Top-level ``start_catch_up_slow_bus`` and
        ``start_catch_up_long_stalls``, unit tests ``track_queue_hold`` and
        ``track_queue_shared`` (all failed before the fix)
@@ -802,6 +803,37 @@ tree before it.
        the enable.
      - Top-level ``start_warm_latch``, unit test ``track_warm_write`` (both
        failed before the fix)
+   * - LD-6
+     - Client 3 owns all 24 channels, its ready lines are low 512 cycles of
+       every 513 and B comes up to 2,047 cycles late. Every channel starts
+       40 periods behind its ``START``, and all 24 are stopped 1,400 to
+       3,200 cycles later, while their catch-ups hold. Each stop turned a
+       held pass into a closing record at once, beside the channel's
+       queued record, so the 24-record queue dropped 5 of 31 records from a
+       ring far from full.
+     - Serious
+     - The DMA shows per client and channel whether a record of the channel
+       is queued. A catch-up holds on the channel's own bit, a pending stop
+       does not end a hold, and the closing record comes only when the holds
+       end.
+     - Top-level ``pacing_stop_catch_up`` (both seeds, both builds, failed
+       before the fix), unit tests ``track_hold_stop_wait`` and
+       ``track_queue_hold_stop``
+   * - LD-7
+     - The same client and bus, 24 tracking channels at ``PERIOD_MIN`` with
+       window 1 outstanding, all stopped once the 24 records of window 0
+       are queued. The aborted window 1 of each channel was recorded while
+       its window 0 record was still queued, and 17 of 48 records were
+       dropped. 24 channels restarted within one stall overflowed the queue
+       in the same way (RV4-4).
+     - Serious
+     - A stop of a channel with a window outstanding is taken only once the
+       channel's queued bit is low or ``RECORD_WAIT`` cycles after its last
+       record. A start's first record is a catch-up record and is held on
+       the bit.
+     - Top-level ``pacing_stop_tracking`` (failed before the fix) and
+       ``pacing_restart_storm``, unit tests ``track_stop_queued`` and
+       ``track_restart_paced``
    * - LD-4
      - The reset input had no input delay, so recovery, removal and the
        reset's data paths (the stream's ready and the ingest pointers) were
@@ -863,16 +895,18 @@ per channel.
        offers one hand-off at a time, so a held catch-up under a slow bus
        stalls every client's hand-offs.
      - Minor
-     - Not changed. The wait is bounded at 256 × 2,702 × 73 cycles (about
-       112 ms) and stated in the tracking and scheduler chapters.
-     - Not tested (README known issues)
+     - A hand-off at the head of its stream while its channel's catch-up is
+       on a held pass is discarded at once, so no hand-off waits for a hold.
+       It otherwise waits at most 24,929 cycles.
+     - Top-level ``pacing_handoff_held``, unit test ``track_handoff_held``
    * - RV4-4
      - 24 channels of one client restarted within one 512-cycle stall each
        write a first record that is never held, and the queue overflows.
      - Minor
-     - Not changed. The interface chapter limits the no-loss rule to one
-       start of each channel per window spacing.
-     - Not tested (README known issues)
+     - Fixed with LD-7. Each first record of a start is held on the
+       channel's queued bit, and each stop waits for the channel's record.
+     - Top-level ``pacing_restart_storm``, unit test
+       ``track_restart_paced``
    * - RV4-5
      - "B within 24 burst periods", read with the ``PERIOD`` register's
        meaning, lets 24 channels at ``PERIOD_MIN`` lose records.
@@ -911,3 +945,85 @@ per channel.
      - The ``CTRL`` row and the conflict table state when enable and warm
        are sampled.
      - ``start_warm_latch``, ``track_warm_write``
+
+Review of the per-channel record pacing
+---------------------------------------
+
+The plan for LD-6 and LD-7 was reviewed by a reviewer who had no part in it,
+from the requirements and the specification alone, before the RTL was
+final. The reviewer read no RTL and ran no simulation. The first plan took a
+stop of a channel with a window outstanding only while the channel's queued
+bit was low.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 22 8 34 30
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R5-1
+     - A cold channel whose window after each result cannot settle, with a
+       hand-off 2,000 cycles after a result. On a quiet bus the result's
+       record leaves at once and the hand-off is accepted. With one burst
+       of each other client at the bus bound the record waits up to 8,215
+       cycles, the catch-up holds and the hand-off is discarded. A stop of
+       a tracking channel that waits for its queued bit lands before or
+       after its window's first sample in the same way, which changes the
+       aborted record.
+     - Serious
+     - Not changed. A decision that waits for a record to leave a shared bus
+       depends on that bus, and a fixed wait would either discard most
+       hand-offs of such channels or delay every stop. The interface and
+       tracking chapters state where records depend on the bus.
+     - Not tested (README known issues)
+   * - R5-2
+     - The hand-off answer bound of 25,003 cycles left out the search, which
+       answers up to 4,673 cycles after the hand-off is taken.
+     - Minor
+     - The bound is 24,929 + 4,673 = 29,602 cycles, also in the scheduler's
+       verification term.
+     - ``track_handoff_held`` (answer time from the search's passes)
+   * - R5-3
+     - A B response that never comes, outside the bus bound. A stop that
+       waits for the queued bit waits for good, and the stop bound
+       assertion fires.
+     - Serious
+     - The stop also goes ahead ``RECORD_WAIT`` = 197,185 cycles after the
+       channel's last record, so the stop bound of 496,624 cycles holds on
+       any bus. Beyond the bound this can drop a record, never hang.
+     - ``stop_hold_a`` in every test. No test keeps a record queued past
+       ``RECORD_WAIT`` while its channel is stopped
+   * - R5-4
+     - The specification did not say which pass writes the record of a
+       window that cannot settle, and one reading left a start's window-0
+       record unpaced.
+     - Minor
+     - A pass writes the record of the window that the previous pass found
+       unsettled, so a start's first pass writes none.
+     - ``track_restart_paced``, ``pacing_restart_storm``
+   * - R5-5
+     - "Discarded when it reaches the head" read literally lets a hand-off
+       that reached the head during passes that were not held wait through
+       the holds that follow.
+     - Minor
+     - A hand-off is discarded in any cycle in which it is at the head and
+       its channel is on a held pass.
+     - ``track_handoff_held``
+   * - R5-6
+     - The specification did not say whether a waiting stop blocks the stops
+       and starts of other channels, which would let one client's ring delay
+       another client's start.
+     - Minor
+     - A waiting stop is not a candidate in the input order.
+     - ``pacing_restart_storm`` (another client's channels keep their
+       timing)
+   * - R5-7
+     - The README, the earlier review rows and the model's guide still gave
+       the old pacing and bounds, and the interface chapter's no-loss
+       argument left out the hold limit and the aborted window.
+     - Minor
+     - Those texts are brought up to date.
+     - This table and the documents
