@@ -27,6 +27,14 @@ HANDOFF_WAIT = (tm.MAX_PASSES + 2) * (PASS_CYCLES + 24)
 ORDER_WAIT = 24
 ANSWER_CYCLES = PASS_CYCLES + 1
 
+# Wait after a channel's last record that lets its stop go ahead with the record
+# still queued
+RECORD_WAIT = 197_185
+
+# Cycles by which a stop may follow the first cycle that allows it, as its
+# enable and the queued bit are registered
+REGISTER_SLACK = 2
+
 
 class Truth:
     """Burst arrival times and Doppler of one satellite."""
@@ -165,6 +173,15 @@ class Scenario:
 
     def abort_lag(self, c, cycles):
         self.stim.append("abortlag {:x} {:x}".format(c, cycles))
+
+    def stop_time(self, c, least, most):
+        self.stim.append("stoptime {:x} {:x} {:x}".format(c, least, most))
+
+    def timed_stops(self, count):
+        self.stim.append("timedstops {:x}".format(count))
+
+    def timed_beside(self, count):
+        self.stim.append("timedbeside {:x}".format(count))
 
     def record_wait(self, c, seq, cycles):
         self.stim.append("recordwait {:x} {:x} {:x}".format(c, seq, cycles))
@@ -1585,6 +1602,122 @@ def test_offer_margin(seed, carrier_phase):
     return sc
 
 
+def test_stop_record_wait(seed, carrier_phase):
+    """The record queue of client 1 stalls for longer than RECORD_WAIT, as a bus
+    beyond its bound does, with the window-0 records of its channels 0 to 5
+    queued and window 1 of each outstanding. Their stops are written 1,000 to
+    240,000 cycles after their records and each is taken RECORD_WAIT cycles
+    after the channel's record, or at once when that time has passed, and not
+    earlier. Channel 6 of client 2, stopped beside them, waits only for its own
+    record. Every aborted record still enters the stalled queue, beside the
+    channel's earlier record."""
+    sc = start_scenario("stop_record_wait", seed, carrier_phase)
+    sc.strict()
+    period = 32_768
+    now = 40_000_000
+    sc.set_now(now)
+    stalled = 1
+    free = 2
+    spacing = 40_000
+    free_service = 4_000
+
+    # Windows 0 close spacing cycles apart in the order of their results
+    order = [5, 0, 1, 2, 3, 6, 4]
+    owners = {c: (free if c == 6 else stalled) for c in order}
+    for index, c in enumerate(order):
+        start = tm.mask(now + 20_000 + index * spacing // 16, 48)
+        sc.truth[c] = Truth(start, period, 400.0 * c, 0.0)
+        sc.write_cfg(c, tracking_cfg(period, start, 400.0 * c, 0.0, warm=c % 2,
+                                     owner=owners[c]), wait=0)
+    sc.wait(400)
+
+    def status(c):
+        return tm.CORR_OK if c % 2 else tm.CORR_EMPTY
+
+    # Records 0 of channels 5 and 0 to 3 enter the stalled queue spacing apart, at
+    # about cycles 0 to 160,000 counted from the first
+    sc.freeze(stalled)
+    sc.queue(free, free_service)
+    for c in (5, 0, 1, 2, 3):
+        sc.result(c, status=status(c), wait=spacing)
+
+    # Record 0 of channel 6 enters its own queue at about cycle 200,000
+    sc.result(6, status=status(6), wait=1_000)
+    for c in (5, 0, 1, 2, 3):
+        sc.queued(stalled, c, 1)
+    sc.queued(free, 6, 1)
+
+    # Stop channels 0 to 3 and 6 together, 41,000 to 161,000 cycles after the
+    # stalled records and 1,000 cycles after that of channel 6
+    generations = {}
+    for c in order:
+        generations[c] = sc.bank.ch[c].generation
+    for c in (0, 1, 2, 3, 6):
+        sc.ctrl(c, 0)
+
+    # Channel 6 goes once its own record has left
+    sc.abort_wait(6, free_service + 2 * ANSWER_CYCLES + ORDER_WAIT)
+    sc.abort_lag(6, ANSWER_CYCLES + ORDER_WAIT + REGISTER_SLACK)
+    sc.result(6, status=tm.CORR_ABORTED, wait=0)
+
+    # Shortly before RECORD_WAIT after record 0 of channel 0, nothing has stopped
+    sc.wait(30_000)
+    for c in (0, 1, 2, 3):
+        sc.busy(c, 1)
+        sc.generation_is(c, generations[c])
+
+    def stop_checked(c, cycles):
+        sc.abort_wait(c, cycles)
+        sc.result(c, status=tm.CORR_ABORTED, wait=ANSWER_CYCLES)
+        sc.stop_time(c, RECORD_WAIT, RECORD_WAIT + ORDER_WAIT + REGISTER_SLACK)
+
+    # Channel 0 stops at RECORD_WAIT after its record
+    stop_checked(0, 10_000)
+
+    # Channel 5, stopped about 240,000 cycles after its record, goes at once
+    sc.ctrl(5, 0)
+    sc.abort_wait(5, 2 * ANSWER_CYCLES + ORDER_WAIT)
+    sc.result(5, status=tm.CORR_ABORTED, wait=0)
+
+    # Channel 4 takes its result, then a stop 1,000 cycles after the record, which
+    # waits for almost all of RECORD_WAIT
+    sc.result(4, status=status(4), wait=1_000)
+    sc.queued(stalled, 4, 1)
+    sc.ctrl(4, 0)
+
+    # Channels 1 to 3 stop spacing apart, each at RECORD_WAIT after its record
+    for c in (1, 2, 3):
+        stop_checked(c, spacing + 10_000)
+
+    # Channel 4, whose record came about 77,500 cycles after that of channel 3,
+    # still waits a few thousand cycles before its stop
+    sc.wait(RECORD_WAIT - 3 * spacing - 5_000)
+    sc.busy(4, 1)
+    sc.generation_is(4, generations[4])
+    stop_checked(4, 5 * spacing)
+
+    # Every stalled channel's two records are queued together
+    stalled_channels = (5, 0, 1, 2, 3, 4)
+    for c in stalled_channels:
+        sc.queued(stalled, c, 1)
+    sc.longest(2 * len(stalled_channels))
+    sc.timed_stops(len(stalled_channels))
+    sc.timed_beside(len(stalled_channels))
+
+    # The queue goes on and drains
+    delay = 3_000
+    sc.release(stalled, delay)
+    sc.wait(2 * len(stalled_channels) * delay + 2_000)
+    for c in order:
+        sc.busy(c, 0)
+        sc.queued(owners[c], c, 0)
+        mine = channel_records(sc, c)
+        assert [r["seq"] for r in mine] == [0, 1], (c, mine)
+        assert mine[-1]["miss_reason"] == tm.MISS_ABORTED
+    sc.overruns(0)
+    return sc
+
+
 TESTS = {
     "warm_ramp": test_warm_ramp,
     "skip": test_skip,
@@ -1616,6 +1749,7 @@ TESTS = {
     "hold_stop_wait": test_hold_stop_wait,
     "handoff_held": test_handoff_held,
     "restart_paced": test_restart_paced,
+    "stop_record_wait": test_stop_record_wait,
 }
 
 

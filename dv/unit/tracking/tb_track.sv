@@ -22,6 +22,9 @@ module tb_track;
   // Stop bound, from the first low cycle of the enable
   localparam longint STOP_BOUND = 496_624;
 
+  // Wait after a channel's last record that lets a stop go ahead with the bit high
+  localparam longint RECORD_WAIT = 197_185;
+
   logic                            clk_i;
   logic                            rst_ni;
 
@@ -235,6 +238,8 @@ module tb_track;
   int                        overruns_allowed;
   longint                    last_record_cycle[NUM_CHANNELS];
   longint                    last_record_seq[NUM_CHANNELS];
+  logic                      stop_timed[NUM_CHANNELS];
+  int                        timed_beside;
   logic [RECORD_LATENCY-1:0] result_taken;
 
   always @(posedge clk_i) begin
@@ -271,6 +276,10 @@ module tb_track;
             overruns++;
             $display("tracking %s: record %0d of channel %0d enters beside its earlier record, %0d cycles after it, as its holds ran out",
                      test_name, record.seq, c, cycle - last_record_cycle[c]);
+          end else if (from_result && stop_timed[c]) begin
+            timed_beside++;
+            $display("tracking %s: aborted record %0d of channel %0d enters beside its earlier record, as its stop went ahead on RECORD_WAIT",
+                     test_name, record.seq, c);
           end else if (!from_result || strict) begin
             errors++;
             $error("%s record %0d of channel %0d written while a record of the channel is queued for client %0d (%0d cycles after the last)",
@@ -280,6 +289,7 @@ module tb_track;
         end
         last_record_cycle[c] = cycle;
         last_record_seq[c]   = longint'(record.seq);
+        stop_timed[c]        = 1'b0;
         if (queue_channel[k].size() >= RECORD_QUEUE_DEPTH) begin
           queue_drops++;
           errors++;
@@ -312,6 +322,8 @@ module tb_track;
   int             abort_count  [NUM_CHANNELS];
   int             abort_used   [NUM_CHANNELS];
   longint         abort_cycle  [NUM_CHANNELS];
+  longint         stop_record  [NUM_CHANNELS];
+  int             timed_stops;
 
   always @(posedge clk_i) begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
@@ -327,17 +339,32 @@ module tb_track;
       end
     end
 
-    // Take a stop with a window outstanding only while the bit is low. The stop is
+    // Take a stop with a window outstanding only while the bit is low, or once
+    // RECORD_WAIT cycles have passed since the channel's last record. The stop is
     // taken 74 cycles before its abort and the bank registers the bit, so check the
-    // cycle before as well.
+    // cycle before as well. No record of the channel leaves between the stop and its
+    // abort, so the last record seen is the one before the stop.
     if (rst_ni && abort_valid) begin
-      int c;
+      int     c;
+      longint taken;
       c = int'(abort_slot);
+      taken = cycle - longint'(ANSWER_CYCLES);
+
+      // Count from the record's own cycle, so cycle R + RECORD_WAIT is the first one
+      // that may take the stop
       if (owned_history[c][ANSWER_CYCLES-1] || owned_history[c][ANSWER_CYCLES]) begin
-        errors++;
-        $error("stop of channel %0d taken at cycle %0d while a record of the channel is queued",
-               c, cycle - longint'(ANSWER_CYCLES));
+        if (taken - last_record_cycle[c] >= RECORD_WAIT) begin
+          timed_stops++;
+          stop_timed[c] = 1'b1;
+          $display("tracking %s: stop of channel %0d taken with its record queued, %0d cycles after the record",
+                   test_name, c, taken - last_record_cycle[c]);
+        end else begin
+          errors++;
+          $error("stop of channel %0d taken at cycle %0d while a record of the channel is queued, %0d cycles after the record",
+                 c, taken, taken - last_record_cycle[c]);
+        end
       end
+      stop_record[c] = last_record_cycle[c];
       abort_count[c]++;
       abort_cycle[c] <= cycle;
     end
@@ -348,10 +375,14 @@ module tb_track;
   longint                           stop_since[NUM_CHANNELS];
   logic        [NUM_CHANNELS-1:0]   enable_seen;
   generation_t [NUM_CHANNELS-1:0]   generation_seen;
+  longint                           generation_cycle[NUM_CHANNELS];
   longint                           longest_stop;
 
   always @(posedge clk_i) begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (rst_ni && chan_generation[c] != generation_seen[c]) begin
+        generation_cycle[c] <= cycle;
+      end
       if (!rst_ni) begin
         stop_since[c] <= -1;
       end else if (stop_since[c] < 0) begin
@@ -766,6 +797,8 @@ module tb_track;
     beside = 0;
     overruns = 0;
     overruns_allowed = 0;
+    timed_stops = 0;
+    timed_beside = 0;
     longest_stop = 0;
     for (int k = 0; k < NUM_CLIENTS; k++) begin
       queue_service[k] = DEFAULT_SERVICE;
@@ -779,6 +812,9 @@ module tb_track;
       abort_count[c] = 0;
       abort_used[c] = 0;
       abort_cycle[c] = -1;
+      stop_record[c] = -1;
+      stop_timed[c] = 1'b0;
+      generation_cycle[c] = -1;
       stop_since[c] = -1;
       handoff_taken[c] = -1;
       handoff_wait[c] = -1;
@@ -902,6 +938,27 @@ module tb_track;
           expect_value($sformatf("lag of the abort of channel %0d after its record left", channel),
                        abort_cycle[channel] - owned_fall[channel], 1, value);
         end
+        "stoptime": begin
+          int unsigned channel;
+          int unsigned least;
+          longint      taken;
+          void'($sscanf(line, "stoptime %h %h %h", channel, least, value));
+          taken = abort_cycle[channel] - longint'(ANSWER_CYCLES);
+          expect_value($sformatf("time from the last record of channel %0d to its stop",
+                                 channel), taken - stop_record[channel], least, value);
+          expect_value($sformatf("time from the stop of channel %0d to its generation change",
+                                 channel), generation_cycle[channel] - taken, 1, ANSWER_CYCLES);
+        end
+        "timedstops": begin
+          void'($sscanf(line, "timedstops %h", value));
+          expect_value("count of stops taken on RECORD_WAIT with the bit high", timed_stops,
+                       value, value);
+        end
+        "timedbeside": begin
+          void'($sscanf(line, "timedbeside %h", value));
+          expect_value("count of aborted records beside their channel's record", timed_beside,
+                       value, value);
+        end
         "recordwait": begin
           int unsigned channel;
           int unsigned seq;
@@ -979,7 +1036,8 @@ module tb_track;
              queue_longest, queue_drops);
     $display("tracking %s: %0d records entered beside a queued record of their channel, %0d after their holds ran out",
              test_name, beside, overruns);
-    $display("tracking %s: longest stop %0d cycles", test_name, longest_stop);
+    $display("tracking %s: longest stop %0d cycles, %0d stops on RECORD_WAIT", test_name,
+             longest_stop, timed_stops);
     if (overruns > overruns_allowed) begin
       errors++;
       $error("tracking %s: %0d records after holds that ran out, which the test's queues never allow",
