@@ -994,8 +994,8 @@ bit was low.
      - The stop also goes ahead ``RECORD_WAIT`` = 197,185 cycles after the
        channel's last record, so the stop bound of 496,624 cycles holds on
        any bus. Beyond the bound this can drop a record, never hang.
-     - ``stop_hold_a`` in every test. No test keeps a record queued past
-       ``RECORD_WAIT`` while its channel is stopped
+     - ``stop_hold_a`` in every test, unit test ``track_stop_record_wait``
+       (records queued past ``RECORD_WAIT`` while their channels are stopped)
    * - R5-4
      - The specification did not say which pass writes the record of a
        window that cannot settle, and one reading left a start's window-0
