@@ -10,8 +10,8 @@ import numpy as np
 from scipy.optimize import brentq
 
 from . import regs
-from .constants import (CYCLES_PER_SAMPLE, MISS_ACQUIRING, MISS_NOT_SETTLED, SAMPLE_RATE, TIME_MASK, UPDATE_EPOCH,
-                        guard_rows, hz_per_s_to_rate_word, hz_to_freq_word)
+from .constants import (CYCLES_PER_SAMPLE, MISS_ACQUIRING, MISS_NOT_SETTLED, NUM_CHANNELS, NUM_CLIENTS, SAMPLE_RATE,
+                        TIME_MASK, UPDATE_EPOCH, guard_rows, hz_per_s_to_rate_word, hz_to_freq_word)
 from .dma import CaseHazard, run_rings
 from .fixed import ChipModel
 from .tracking import LEAD_STEP, OFFER_MARGIN, time_reached, wrap
@@ -23,7 +23,19 @@ CASE_DIR = os.path.join(os.path.dirname(os.path.dirname(os.path.dirname(os.path.
 SETTLE_READS = 24
 ENABLE_GAP_AFTER = 128
 CLOSE_HAZARD = 320
-UNSETTLED_HAZARD = 64
+
+# Record queue timing in cycles. On a bus without backpressure the DMA chooses a burst every 6 cycles,
+# and the bank sees a channel's bit fall 2 cycles after the choice of its record's burst. The next pass
+# of a catch-up is decided 47 cycles after the record. The bus bound of the interface chapter keeps a
+# record in its queue for at most 197,185 cycles.
+BURST_CYCLES = 6
+QUEUED_BIT_DELAY = 2
+PASS_DECISION = 47
+QUEUE_FREE_WAIT = BURST_CYCLES * NUM_CHANNELS + QUEUED_BIT_DELAY
+QUEUE_BOUND_WAIT = 197_185
+HOLD_FREE_AHEAD = (PASS_DECISION - QUEUED_BIT_DELAY) // BURST_CYCLES - 1
+B_LATENCY_BOUND = 2_048
+READY_STALL_BOUND = 512
 
 REGISTER_NAMES = {
     "CTRL": regs.CH_CTRL, "PREAMBLE_LO": regs.CH_PREAMBLE_LO, "PREAMBLE_HI": regs.CH_PREAMBLE_HI,
@@ -303,32 +315,104 @@ def check_stream_end(model, samples):
             raise CaseHazard(f"window {window.close.seq} of channel {channel} closes at {close}, "
                              f"too near the end of the stream")
     for record in model.records:
-        if not record.unsettled:
-            continue
-        for other in model.records:
-            if (other.client == record.client and other.channel != record.channel
-                    and abs(other.close_time - record.close_time) <= UNSETTLED_HAZARD):
-                raise CaseHazard(f"miss record {record.seq} of channel {record.channel}, which cannot settle, "
-                                 f"meets a record of channel {other.channel} at {other.close_time}")
-    for record in model.records:
         if 0 <= samples - record.close_time < CLOSE_HAZARD:
             raise CaseHazard(f"record of channel {record.channel} closes at {record.close_time}, "
                              f"too near the end of the stream")
 
 
-def check_held_passes(case, model):
-    """A pass that would test a further window is held while the client's record queue is not empty, for
-    at most HOLD_MAX passes. A hold moves no epoch but delays the records that follow, and a window whose
-    holds run out is tested with its record queued behind others. With no backpressure the testbench
-    memory takes a record's burst within a few bursts of the other clients, before the next pass is
-    decided, so the model holds no pass. With backpressure it cannot tell which passes are held.
-    """
+def cycles_to_samples(cycles):
+    return -(-cycles // CYCLES_PER_SAMPLE)
+
+
+def backpressure(case):
+    """Clients whose records can wait in their queue: an axi line for the client, or ready stalls on any line."""
     stalled = any(axi.get("aw_stall_max", 0) or axi.get("w_stall_max", 0) for axi in case.get("axi", []))
     slowed = {axi["client"] for axi in case.get("axi", [])}
+    return {client for client in range(NUM_CLIENTS) if stalled or client in slowed}
+
+
+def overlap(first, second, slack=0):
+    return first[0] - slack <= second[1] and second[0] - slack <= first[1]
+
+
+def check_held_passes(case, model):
+    """The pass after a catch-up record is held while the record is in its owner's queue.
+
+    A hold moves no epoch but delays the channel's later records and its window's open. With
+    backpressure on the owner's bus the model cannot tell which passes are held. Without it, a record
+    with n records chosen before it is chosen within 6 (n + 1) cycles, so no pass is held while at most
+    HOLD_FREE_AHEAD other channels can have a record queued beside it. Correlated results are more than
+    a job apart, so they count once. A held pass is therefore never met, nor a hand-off that it discards.
+    """
+    slowed = backpressure(case)
+    near = cycles_to_samples(QUEUE_FREE_WAIT)
+    decided = cycles_to_samples(PASS_DECISION)
     for record in model.records:
-        if record.unsettled and (stalled or record.client in slowed):
+        if not record.unsettled:
+            continue
+        if record.client in slowed:
             raise CaseHazard(f"miss record {record.seq} of channel {record.channel}, which cannot settle, "
                              f"meets backpressure on client {record.client}, so the next pass may be held")
+        span = (record.emitted[0] - near, record.emitted[1] + decided)
+        others = [other for other in model.records if other.channel != record.channel
+                  and overlap(other.emitted, span)]
+        ahead = min(1, sum(1 for other in others if other.correlated))
+        ahead += len({other.channel for other in others if not other.correlated})
+        if ahead > HOLD_FREE_AHEAD:
+            raise CaseHazard(f"miss record {record.seq} of channel {record.channel}, which cannot settle, can "
+                             f"queue behind {ahead} records of other channels, so the next pass may be held")
+
+
+def check_record_order(model):
+    """A catch-up record and another channel's record of one client must not be written in an order the
+    model does not know.
+
+    The bank writes a catch-up's records 73 cycles apart from the cycle in which it takes the start or
+    the result, and the model knows that cycle only within the enable gap or the update timing of the
+    tracking chapter. A result's record that closed earlier is written before the result that starts
+    the catch-up, so its order is known.
+    """
+    for record in model.records:
+        if not record.unsettled:
+            continue
+        for other in model.records:
+            if other.client != record.client or other.channel == record.channel:
+                continue
+            if (not other.unsettled and record.result_close is not None
+                    and (other.close_time, other.channel) < (record.result_close, record.channel)):
+                continue
+            if overlap(other.emitted, record.emitted, 1):
+                raise CaseHazard(f"miss record {record.seq} of channel {record.channel}, which cannot settle, "
+                                 f"is written between samples {record.emitted[0]} and {record.emitted[1]}, and "
+                                 f"a record of channel {other.channel} of the same client between "
+                                 f"{other.emitted[0]} and {other.emitted[1]}")
+
+
+def check_stops(case, model):
+    """A stop of a channel with a window outstanding waits until the channel's last record has left its
+    owner's queue.
+
+    The wait can move the abort across the window's start or close, and it can let the result of a
+    window that has just closed go first. The model takes the stop at its write, so it refuses a disable
+    while the record can still be unwritten or queued. That is up to QUEUE_FREE_WAIT cycles without
+    backpressure, when each of the 24 channels has at most one record queued, and up to the bus bound
+    with it.
+    """
+    slowed = backpressure(case)
+    for time, channel, client, written in model.stops:
+        if written is None:
+            continue
+        wait = QUEUE_BOUND_WAIT if client in slowed else QUEUE_FREE_WAIT
+        left = written + cycles_to_samples(wait)
+        if time <= left:
+            raise CaseHazard(f"disable of channel {channel} at {time} can wait for its last record, which can "
+                             f"be written or queued for client {client} until sample {left}")
+        if client in slowed:
+            for axi in case.get("axi", []):
+                if (axi.get("b_latency", 8) >= B_LATENCY_BOUND or axi.get("aw_stall_max", 0) > READY_STALL_BOUND
+                        or axi.get("w_stall_max", 0) > READY_STALL_BOUND):
+                    raise CaseHazard(f"disable of channel {channel} at {time} relies on the bus bound, which "
+                                     f"the axi settings of client {axi['client']} break")
 
 
 def check_crossing(case, model, sources, spec, log):
@@ -517,6 +601,8 @@ def run_case(case, build="default", log=print):
     log(f"case: model ran in {clock.time() - started:.1f} s, {len(model.records)} records")
     check_stream_end(model, case["samples"])
     check_held_passes(case, model)
+    check_record_order(model)
+    check_stops(case, model)
 
     # Replay the rings
     rings, ring_outcomes = run_rings(model.records, [event for _, event in model.ring_events],

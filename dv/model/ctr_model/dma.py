@@ -118,7 +118,7 @@ class RingModel:
 def run_rings(records, events, bus_errors=(), hazard_window=UPDATE_EPOCH):
     """Replay ring events and records in time order.
 
-    records carry close_time and emit_time, events are RingEvent. An event of a
+    records carry close_time, events are RingEvent. An event of a
     client between a record's close and its emission plus hazard_window is a
     hazard. Records closing in the same sample form one group.
     """

@@ -21,10 +21,12 @@ RATE_PER_HYPOTHESIS = 1_166_016
 RESULT_HAZARD = UPDATE_EPOCH
 CLOSE_LEEWAY = 300
 
-# Tracking bank latencies in cycles: the datapath, each further pass, and the worst time from a
-# window's close_time to its next window after a result. An enable is taken up to ENABLE_GAP_SAMPLES
-# before the sample that follows its write, which covers the gaps of four enables at one index.
+# Tracking bank latencies in cycles: the datapath, its record, each further pass, and the worst time
+# from a window's close_time to its next window after a result. An enable is taken up to
+# ENABLE_GAP_SAMPLES before the sample that follows its write, which covers the gaps of four enables
+# at one index.
 ENABLE_LATENCY = 74
+RECORD_LATENCY = 26
 PASS_CYCLES = 73
 RESULT_LATENCY_MAX = 51_287
 ENABLE_GAP_SAMPLES = 32
@@ -238,6 +240,8 @@ class ChipModel:
         self.snapshots = {}
         self.last_close = [None] * NUM_CHANNELS
         self.generation_times = [None] * NUM_CHANNELS
+        self.written_by = [None] * NUM_CHANNELS
+        self.stops = []
 
     # Register writes
 
@@ -422,9 +426,12 @@ class ChipModel:
             self.active[channel] = replace(new)
         return True
 
-    def _unsettled_records(self):
-        for record in self.bank.unsettled:
-            record.emit_time = record.close_time
+    def _unsettled_records(self, early, late, result_close=None):
+        """Take the records of windows that cannot settle, from an input taken between early and late."""
+        for index, record in enumerate(self.bank.unsettled):
+            record.emitted = (early + (RECORD_LATENCY + PASS_CYCLES * index) // CYCLES_PER_SAMPLE,
+                              late + 1 + (RECORD_LATENCY + PASS_CYCLES * (index + 1)) // CYCLES_PER_SAMPLE)
+            record.result_close = result_close
             self.records.append(record)
         self.bank.unsettled = []
 
@@ -438,12 +445,18 @@ class ChipModel:
         now = (time - 1) & TIME_MASK
         plan = self.bank.enable(channel, cfg, self.management.owners[channel], self.ctrl[channel] & 2, now)
         self.generation_times[channel] = time
-        self._unsettled_records()
+        self._unsettled_records(time - 1 - ENABLE_GAP_SAMPLES, time + 1)
 
         # The bank takes the enable in the gap before sample time, and the window leaves the datapath
         # 74 cycles later plus 73 for each window that could not settle
         leaves = (ENABLE_LATENCY + PASS_CYCLES * plan.seq) // CYCLES_PER_SAMPLE
         self._open_track(time, channel, plan, (time - 1 + leaves - ENABLE_GAP_SAMPLES, time + 1 + leaves))
+
+        # Note when the channel's last record is written, which for an earlier stop is before this start
+        if plan.seq:
+            self.written_by[channel] = time + 1 + leaves
+        elif self.written_by[channel] is not None:
+            self.written_by[channel] = min(self.written_by[channel], time)
 
     def _stop_channel(self, time, channel):
         outstanding = self.bank.disable(channel)
@@ -451,6 +464,7 @@ class ChipModel:
         window = self.windows.get(channel)
         if not outstanding or window is None:
             return
+        self.stops.append((time, channel, self.management.owners[channel], self.written_by[channel]))
 
         # Abort only a window whose last output has not been delivered yet
         close_time = self._ensure_close(window, limit=time)
@@ -1026,11 +1040,14 @@ class ChipModel:
         record, plan = self.bank.process(result, close, cfg, self.management.owners[channel], pending)
         if self.bank.channels[channel].generation != generation:
             self.generation_times[channel] = close.close_time + 1
-        record.emit_time = close.close_time
+        latest = close.close_time + 2 + RESULT_LATENCY_MAX // CYCLES_PER_SAMPLE
+        record.emitted = (close.close_time, latest)
+        record.correlated = not (close.aborted or close.kind == WIN_EMPTY or close.unsettled)
         record.nco_freq = close.nco_freq
         self.last_close[channel] = close.close_time
         self.records.append(record)
-        self._unsettled_records()
+        self._unsettled_records(close.close_time, latest, close.close_time)
+        self.written_by[channel] = self.records[-1].emitted[1]
         if plan is not None:
             passes = (plan.seq - close.seq - 1) & 0xFFFFFFFF
             opens = (close.close_time + 1 + (ENABLE_LATENCY + PASS_CYCLES * passes) // CYCLES_PER_SAMPLE,

@@ -25,7 +25,9 @@ class Record:
     flags: int = 0
     misses: int = 0
     close_time: int = 0
-    emit_time: int = 0
+    emitted: tuple = None
+    result_close: int = None
+    correlated: bool = False
     unsettled: bool = False
     nco_freq: int = None
 

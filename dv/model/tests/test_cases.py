@@ -182,3 +182,52 @@ def test_catch_up_under_backpressure_is_refused():
     case = load_case("refill_after_enable")
     case["axi"] = [{"client": 3, "b_latency": 600}]
     run_case(case, log=lambda *args: None)
+
+
+def test_catch_up_beside_many_queued_records_is_refused(monkeypatch):
+    print("cases: a catch-up record that can queue behind too many others without backpressure stops the case writer")
+    from ctr_model import cases
+    from ctr_model.dma import CaseHazard
+    case = load_case("refill_after_enable")
+    run_case(case, log=lambda *args: None)
+
+    # The three catch-ups run side by side, so each record can queue behind two others
+    monkeypatch.setattr(cases, "HOLD_FREE_AHEAD", 1)
+    with pytest.raises(CaseHazard, match="can queue behind 2 records"):
+        run_case(case, log=lambda *args: None)
+
+
+def test_catch_up_beside_a_record_of_its_client_is_refused():
+    print("cases: catch-up records of two channels of one client, written in an unknown order, stop the case writer")
+    from ctr_model.dma import CaseHazard
+    case = load_case("refill_after_enable")
+    case["channels"][1]["client"] = 0
+    with pytest.raises(CaseHazard, match="a record of channel 4 of the same client"):
+        run_case(case, log=lambda *args: None)
+
+
+def test_disable_while_the_last_record_can_be_queued_is_refused():
+    print("cases: a disable that can wait for the channel's last record stops the case writer")
+    from ctr_model.dma import CaseHazard
+
+    def disabled_at(at, axi=()):
+        case = load_case("retune_open_window")
+        case["events"][-1]["at"] = at
+        case["axi"] = list(axi)
+        return case
+
+    # Window 2 of channel 6 closes at 94,958, and its result can be taken up to 3,207 samples later
+    run_case(disabled_at(100_000), log=lambda *args: None)
+    with pytest.raises(CaseHazard, match="disable of channel 6 at 96000"):
+        run_case(disabled_at(96_000), log=lambda *args: None)
+
+    # With backpressure the record can stay queued for the bus bound, 12,325 samples more
+    slow = [{"client": 0, "b_latency": 2000, "aw_stall_max": 500, "w_stall_max": 500}]
+    with pytest.raises(CaseHazard, match="disable of channel 6 at 100000"):
+        run_case(disabled_at(100_000, slow), log=lambda *args: None)
+    run_case(disabled_at(118_000, slow), log=lambda *args: None)
+
+    # Settings beyond the bus bound leave the wait unbounded
+    beyond = [{"client": 0, "b_latency": 4000}]
+    with pytest.raises(CaseHazard, match="break"):
+        run_case(disabled_at(118_000, beyond), log=lambda *args: None)
