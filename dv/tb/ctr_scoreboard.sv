@@ -50,6 +50,7 @@ module ctr_scoreboard
   bit                               channel_enabled [NUM_CHANNELS];
   bit                               seq_known       [NUM_CHANNELS];
   logic            [          31:0] seq_next        [NUM_CHANNELS];
+  int unsigned                      starts_pending  [NUM_CHANNELS];
 
   // Records and counts
   record_words_t                    records         [ NUM_CLIENTS] [$];
@@ -114,6 +115,7 @@ module ctr_scoreboard
       channel_enabled[n] = 1'b0;
       seq_known[n] = 1'b0;
       seq_next[n] = '0;
+      starts_pending[n] = 0;
     end
     aw_waiting = 1'b0;
   endfunction
@@ -151,9 +153,15 @@ module ctr_scoreboard
         end
       end else if (offset >= 'h400 && offset < 'h400 + 'h40 * NUM_CHANNELS && offset % 'h40 == 0) begin
         channel = (offset - 'h400) / 'h40;
+        // A restart can come before the last records of the run it stops, so the
+        // new run begins at its first record below the old run's next sequence number
         if (data[0] && !channel_enabled[channel]) begin
-          seq_known[channel] = 1'b1;
-          seq_next[channel]  = '0;
+          if (seq_known[channel]) begin
+            starts_pending[channel]++;
+          end else begin
+            seq_known[channel] = 1'b1;
+            seq_next[channel]  = '0;
+          end
         end
         channel_enabled[channel] = data[0];
       end
@@ -212,7 +220,10 @@ module ctr_scoreboard
     check(record.reserved == '0, $sformatf(
           "client %0d record %0d has reserved bits %h", client, index, record.reserved));
     if (channel < NUM_CHANNELS) begin
-      if (seq_known[channel]) begin
+      if (starts_pending[channel] != 0 && record.seq < seq_next[channel]) begin
+        starts_pending[channel]--;
+        gaps[client] += int'(record.seq);
+      end else if (seq_known[channel]) begin
         check(record.seq >= seq_next[channel], $sformatf(
               "channel %0d seq %0d after seq %0d", channel, record.seq, seq_next[channel] - 1));
         if (record.seq > seq_next[channel]) begin

@@ -238,11 +238,17 @@ package ctr_tb_pkg;
     longint unsigned cycle;
   } nco_update_seen_t;
 
-  nco_update_seen_t nco_updates    [$];
-  longint unsigned  handoffs_taken [$];
-  sample_time_t     handoff_times  [$];
-  longint unsigned  handoff_acks   [$];
+  nco_update_seen_t nco_updates      [$];
+  longint unsigned  handoffs_taken   [$];
+  sample_time_t     handoff_times    [$];
+  longint unsigned  handoff_acks     [$];
   bit               track_probe_bound = 1'b0;
+
+  // Cycle and channel of each hand-off when it first reaches the bank, and the
+  // accepted bit of each acknowledgement
+  longint unsigned  handoff_offers   [$];
+  int unsigned      handoff_channels [$];
+  bit               handoff_accepted [$];
 
   // Input sample count of every snapshot capture sent by the scheduler
   longint unsigned  snapshot_updates [$];
