@@ -331,6 +331,7 @@ module ctr_tb
   `include "ctr_corner_tests.sv"
   `include "ctr_limit_tests.sv"
   `include "ctr_start_tests.sv"
+  `include "ctr_restart_tests.sv"
 
   // One line of a case script
   typedef struct {

@@ -1149,6 +1149,8 @@ task automatic run_test(input string name);
     "start_catch_up_slow_bus": test_start_catch_up(60, 1'b0);
     "start_catch_up_long_stalls": test_start_catch_up(250, 1'b1);
     "start_warm_latch": test_start_warm_latch();
+    "pacing_restart_storm": test_pacing_restart_storm();
+    "pacing_handoff_held": test_pacing_handoff_held();
     default: run_more_tests(name);
   endcase
 endtask
