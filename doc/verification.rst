@@ -54,6 +54,10 @@ Testbench
      - Tests of starts far behind ``START`` and of the start's settings,
        included in ``ctr_tb``
    * - (tasks)
+     - ``dv/tb/ctr_restart_tests.sv``
+     - Tests of restarts within single stalls of a slow bus and of a
+       hand-off beside a held catch-up, included in ``ctr_tb``
+   * - (tasks)
      - ``dv/tb/ctr_generation_tests.sv``
      - Generation wrap tests on a case's stream, included in ``ctr_tb``
    * - ``ctr_tb_pkg``
@@ -167,8 +171,11 @@ These checks run whatever the test.
      - Burst *k* after a ring is enabled goes to base + 32 (*k* mod size). No
        new burst starts for a disabled or stopped ring. A record lands in the
        ring of the client that owns its channel, and its reserved bits are
-       zero. Per channel, sequence numbers increase, and the sequence numbers
-       missing from a client's ring never exceed its ``DROP_COUNT``.
+       zero. Per channel, sequence numbers increase within a start, and the
+       sequence numbers missing from a client's ring never exceed its
+       ``DROP_COUNT``. A restart can come before the last records of the run
+       it stops, so the new run begins at the first record below the old
+       run's next sequence number.
 
 Directed tests
 --------------
@@ -476,14 +483,91 @@ the same input sample.
        start: ``STATUS`` shows lock state 0 and windows 0 to 8 yield
        acquiring records with miss reason 1.
      - A start takes enable and warm from one cycle
+   * - ``pacing_restart_storm``
+     - Client 1 owns channels 0 to 21 and client 3 channels 22 and 23.
+       AWREADY and WREADY are high in one cycle of 513, at phases 0 and 256,
+       client 1's B responses come 0 to 2,047 cycles after the last beat, and
+       the test consumes client 1's 4,096-record ring every 2,000 cycles.
+       Channels 0 to 21 have ``PERIOD`` 20,000,000 to 28,123,997, *R* from
+       64 to 256, 10 to 64 offsets and centres from -6,108,397 to 6,108,397.
+       The even channels have ``START`` 3 to 8 periods before the sample
+       count plus 20,000, so window 0 cannot settle and each start catches
+       up over 4 to 9 windows. The odd channels have window 0 about
+       4,000,000 samples ahead, so it is captured. After the first starts
+       (``CTRL`` = 1 or 3, the warm bit alternating from start to start),
+       the channels are stopped and restarted (``CTRL`` = 0, then 1 or 3)
+       one after another in four rounds, each within one stall of AWREADY.
+       The first round comes 2,000 cycles after the first starts, while the
+       catch-ups hold, and the second once every start has been seen, in the
+       middle of the catch-ups. The third comes once every start has opened
+       its window and the ring has drained, so every channel has a window
+       outstanding. The fourth restarts the odd channels alone as soon as
+       they have restarted, while their aborted records are still queued. A
+       last stall stops every channel.
+       ``DROP_COUNT`` must read 0 after each round. The records of each
+       channel must form one run per start, contiguous from sequence 0. A
+       record of a window that cannot settle must have the time of arrival
+       and Doppler of the predicted grid, the lock state and miss reason of
+       the start's warm bit and every other field zero. A run must end with
+       the aborted record of the window that its start opened, whose
+       sequence number is the count of windows that cannot settle, or, where
+       the stop ended the catch-up, with an earlier window, and the starts
+       of the second round must reach their windows. The testbench predicts
+       the count with the tracking bank's propagation and settling test at
+       both ends of the interval in which each start is taken, and the two
+       must agree. Channels 22 and 23 track warm at ``PERIOD_MIN`` with B
+       latency 0 through the storm. Each of their windows must yield one
+       record in order on the grid with ``DROP_COUNT`` 0, and their NCO
+       updates after results must be exactly ``PERIOD`` apart and leave at
+       least 891 samples (14,266 cycles) before their epochs. Both builds
+       fail on the tracking bank's assertion ``centre_limit_a``, which fires
+       at the closing pass of a cold catch-up stopped during a held pass,
+       while every check of the test passes (``dv/tests/known_failures.txt``).
+     - Restarts within one stall, paced by each channel's queued record under
+       the bus bound
+   * - ``pacing_handoff_held``
+     - Channel 9 of client 2 and channel 4 of client 0 each fill retained
+       set 0 from a capture job and are stopped, and every slot quota goes to
+       0. Channel 4 restarts cold, verifying one peak at lock threshold 0
+       and CFAR threshold ``0x0800``, and client 2 gets the bus of
+       ``pacing_restart_storm``. A search of set 0 is queued on channel 9,
+       which is then started cold with ``START`` 120 periods before the
+       sample count plus 2,000, so windows 0 to 192 cannot settle and the
+       catch-up holds on its record queue. The generation of a start shows
+       only when the start leaves the datapath, so the scheduler still forms
+       the search's hand-off, which reaches the bank while ``STATUS`` shows
+       the old generation. Because a burst is chosen at least 1,541 cycles
+       after the one before it, every pass of the catch-up that is not held
+       is followed by held ones, and the bank must take the hand-off within
+       194 cycles (twice a pass and the 24 cycles of the tokens ahead of it)
+       and so within the 24,929 cycles of "Order of inputs" in the tracking
+       bank chapter. It must answer 74 cycles later with ``accepted`` = 0,
+       and the report must have ``found`` = 0 with ``ACQ_HANDOFF_SEQ`` 0. The
+       catch-up must still run when the hand-off is answered. A search of
+       set 0 on channel 4, queued once the first hand-off has reached the
+       bank, must give a hand-off within 125,559 cycles of its engine result
+       (the first hand-off's wait and answer, one verification and the
+       tracking jobs ahead of it), taken within 24,929 cycles and answered
+       74 + 73 *k* cycles later with *k* below 64, and its report's
+       ``found`` must equal the answer's ``accepted``. Channel 9 must then
+       yield one acquiring miss record on the period grid for each window
+       that cannot settle and the aborted record of the window it opened,
+       with ``DROP_COUNT`` 0. Both builds fail on the tracking bank's
+       assertion ``channel_unique_a``, which fires while the discarded
+       hand-off passes the datapath beside the channel's held pass, while
+       every check of the test passes (``dv/tests/known_failures.txt``).
+     - A hand-off beside a catch-up held for its record queue, and a later
+       hand-off of another client
 
 Every top-level test compiles ``dv/tb/ctr_probe.f``, which binds four
 probes to ports that the unit chapters specify. ``ctr_acq_probe`` logs the
 jobs and results on the acquisition engine's job and result ports with the
 sample count at the handshake. ``ctr_track_probe`` logs every NCO update of
 the tracking bank (``update_valid_o``, ``update_o``) with the bank's present
-time (``now_i``), and the cycles of the hand-off handshake and its
-acknowledgement. ``ctr_sched_probe`` logs the sample count of every snapshot
+time (``now_i``), the cycle and channel at which each hand-off first reaches
+the bank (``handoff_valid_i``, ``handoff_i.channel``), the cycles of the
+hand-off handshake and its acknowledgement, and the acknowledgement's
+``accepted`` bit (``handoff_ack_o.accepted``). ``ctr_sched_probe`` logs the sample count of every snapshot
 capture that the scheduler sends (``update_valid_o``). ``ctr_chan_probe``
 watches the channelizer's frames (``frame_valid_i``, ``frame_time_i``) and
 its tracking update port (``trk_update_valid_i``, ``trk_update_i``), and its
@@ -1054,7 +1138,7 @@ runs every top-level test on every build of its line.
 The set is kept small for ``.ci/run`` on two cores. It keeps at least one
 top-level test of each feature, error, reset and corner case of the
 requirements, and tests were left out of it for run time only. Its 29
-top-level tests before the five below took 2,973 CPU seconds of a two-core
+top-level tests before the ones below took 2,973 CPU seconds of a two-core
 run that took longer than the 90-minute limit, mostly in the unit tests and
 the coverage step (``tools/README.rst`` gives the figures). The ramp
 combine and the carrier phase are tested in the default build, and the
@@ -1141,6 +1225,10 @@ other rows mostly in the reduced build, which simulates faster.
      - ``case_catch_up_after_result`` (reduced)
    * - Multi-burst collection on consecutive windows
      - ``sched_consecutive_bursts`` (default)
+   * - Record pacing: restarts within one stall of a slow bus, and a
+       hand-off beside a held catch-up
+     - ``pacing_restart_storm``, ``pacing_handoff_held`` (reduced), both
+       known failures
 
 The set runs the ramp combine at the top level in ``sched_capture_first``
 and ``sched_consecutive_bursts``, which check when the results come back and
@@ -1192,6 +1280,15 @@ wall seconds of an 8-job run.
      - 148 (CPU)
      - The moving update epoch after a result and the marked windows are the
        same in both builds.
+   * - ``pacing_restart_storm``
+     - 111 (CPU)
+     - The restarts, holds and records do not depend on the combine or the
+       carrier phase.
+   * - ``pacing_handoff_held``
+     - 70 (CPU)
+     - The set holds one burst in the reduced build and two in the default,
+       and the held catch-up, the discarded hand-off and its answer are the
+       same in both.
 
 A test listed in ``dv/tests/known_failures.txt`` stays in the set. The
 runner prints it as ``KNOWN`` with the reason from the list and does not fail
