@@ -1151,6 +1151,8 @@ task automatic run_test(input string name);
     "start_warm_latch": test_start_warm_latch();
     "pacing_stop_catch_up": test_pacing_stop_catch_up();
     "pacing_stop_tracking": test_pacing_stop_tracking();
+    "pacing_restart_storm": test_pacing_restart_storm();
+    "pacing_handoff_held": test_pacing_handoff_held();
     default: run_more_tests(name);
   endcase
 endtask
