@@ -2,15 +2,15 @@
 
 // Slow bus: AWREADY and WREADY high in one cycle of 513 at their own phases, and
 // B responses of the slow client 0 to 2,047 cycles after the last beat
-localparam int unsigned PACING_READY_PERIOD = 513;
-localparam int unsigned PACING_AW_PHASE = 0;
-localparam int unsigned PACING_W_PHASE = 256;
-localparam int unsigned PACING_B_LATENCY_MAX = 2047;
-localparam int unsigned PACING_READY_BOUND = 512;
-localparam int unsigned PACING_RING_LOG2 = 12;
-localparam int unsigned PACING_FAST_RING_LOG2 = 8;
-localparam longint unsigned PACING_POLL_CYCLES = 1000;
-localparam longint unsigned PACING_WAIT_LIMIT = 2_000_000;
+localparam int unsigned RESTART_READY_PERIOD = 513;
+localparam int unsigned RESTART_AW_PHASE = 0;
+localparam int unsigned RESTART_W_PHASE = 256;
+localparam int unsigned RESTART_B_LATENCY_MAX = 2047;
+localparam int unsigned RESTART_READY_BOUND = 512;
+localparam int unsigned RESTART_RING_LOG2 = 12;
+localparam int unsigned RESTART_FAST_RING_LOG2 = 8;
+localparam longint unsigned RESTART_POLL_CYCLES = 1000;
+localparam longint unsigned RESTART_WAIT_LIMIT = 2_000_000;
 
 // Restart storm: 22 channels of the slow client, 2 tracking channels of the fast one
 localparam int unsigned STORM_CLIENT = 1;
@@ -215,7 +215,7 @@ task automatic storm_round(input string name, input bit odd_only, input bit rest
   note($sformatf("%s: %0d CTRL writes in %0d cycles after an AWREADY pulse", name,
                  (restart ? 2 : 1) * (odd_only ? STORM_CHANNELS / 2 : STORM_CHANNELS),
                  cycle - first));
-  check(cycle - first < PACING_READY_PERIOD - 1, $sformatf(
+  check(cycle - first < RESTART_READY_PERIOD - 1, $sformatf(
         "%s took %0d cycles, longer than one stall", name, cycle - first));
 endtask
 
@@ -230,16 +230,16 @@ task automatic storm_wait_starts(input string name);
     for (int n = 0; n < STORM_CHANNELS; n++) begin
       if (storm_starts_seen(n) < storm_starts[n]) seen = 1'b0;
     end
-    if (seen || waited >= PACING_WAIT_LIMIT) break;
-    repeat (PACING_POLL_CYCLES) @(posedge clk_i);
-    waited += PACING_POLL_CYCLES;
+    if (seen || waited >= RESTART_WAIT_LIMIT) break;
+    repeat (RESTART_POLL_CYCLES) @(posedge clk_i);
+    waited += RESTART_POLL_CYCLES;
     if (waited % 50_000 == 0) begin
       note($sformatf("%s: %0d cycles, %0d records written", name, waited,
                      u_scoreboard.okay_count[STORM_CLIENT]));
     end
   end
   note($sformatf("%s: every start seen after %0d cycles", name, waited));
-  check(seen, $sformatf("%s: not every start seen within %0d cycles", name, PACING_WAIT_LIMIT));
+  check(seen, $sformatf("%s: not every start seen within %0d cycles", name, RESTART_WAIT_LIMIT));
 
   // Every start written so far was taken by now
   last_start = 0;
@@ -387,14 +387,14 @@ task automatic test_pacing_restart_storm();
   check(track_probe_bound, "the tracking bank probe is not bound");
   note($sformatf(
        "slow bus: ready in one cycle of %0d, B up to %0d cycles for client %0d, 0 for client %0d",
-       PACING_READY_PERIOD, PACING_B_LATENCY_MAX, STORM_CLIENT, STORM_FAST_CLIENT));
+       RESTART_READY_PERIOD, RESTART_B_LATENCY_MAX, STORM_CLIENT, STORM_FAST_CLIENT));
   u_apb.write(MGMT_CARRIER_FREQ, CARRIER_FREQ_RESET, PROT_PRIV);
   u_apb.write(slot_quota_addr(STORM_CLIENT), 32'd0, PROT_PRIV);
   u_apb.write(slot_quota_addr(STORM_FAST_CLIENT), 32'd0, PROT_PRIV);
-  configure_ring(STORM_CLIENT, PACING_RING_LOG2);
-  configure_ring(STORM_FAST_CLIENT, PACING_FAST_RING_LOG2);
-  u_mem.set_ready_period(PACING_READY_PERIOD, PACING_AW_PHASE, PACING_W_PHASE);
-  u_mem.set_latency_range(STORM_CLIENT, 0, PACING_B_LATENCY_MAX);
+  configure_ring(STORM_CLIENT, RESTART_RING_LOG2);
+  configure_ring(STORM_FAST_CLIENT, RESTART_FAST_RING_LOG2);
+  u_mem.set_ready_period(RESTART_READY_PERIOD, RESTART_AW_PHASE, RESTART_W_PHASE);
+  u_mem.set_latency_range(STORM_CLIENT, 0, RESTART_B_LATENCY_MAX);
   u_mem.set_latency(STORM_FAST_CLIENT, 0);
   start_stream();
   wait_for_sample(64);
@@ -451,11 +451,11 @@ task automatic test_pacing_restart_storm();
       if (storm_updates_since(n, first_update) == 0) opened = 1'b0;
     end
     if (opened) break;
-    repeat (PACING_POLL_CYCLES) @(posedge clk_i);
-    waited += PACING_POLL_CYCLES;
-  end while (waited < PACING_WAIT_LIMIT);
+    repeat (RESTART_POLL_CYCLES) @(posedge clk_i);
+    waited += RESTART_POLL_CYCLES;
+  end while (waited < RESTART_WAIT_LIMIT);
   check(opened, $sformatf("not every channel opened a window within %0d cycles of round 2",
-                          PACING_WAIT_LIMIT));
+                          RESTART_WAIT_LIMIT));
   wait_ring_quiet(STORM_CLIENT);
   note($sformatf("round 2: every window opened, ring quiet after %0d cycles", waited));
 
@@ -471,7 +471,7 @@ task automatic test_pacing_restart_storm();
     if (opened) break;
     @(posedge clk_i);
     waited++;
-  end while (waited < PACING_WAIT_LIMIT);
+  end while (waited < RESTART_WAIT_LIMIT);
   note($sformatf("round 3: captured channels restarted after %0d cycles, %0d records written",
                  waited, u_scoreboard.okay_count[STORM_CLIENT]));
   storm_round("round 4", 1'b1, 1'b1);
@@ -480,7 +480,7 @@ task automatic test_pacing_restart_storm();
 
   // Stop everything and let the ring drain
   storm_round("final stop", 1'b0, 1'b0);
-  for (int n = 0; n < STORM_CHANNELS; n++) wait_channel_idle(STORM_CLIENT, n, PACING_WAIT_LIMIT);
+  for (int n = 0; n < STORM_CHANNELS; n++) wait_channel_idle(STORM_CLIENT, n, RESTART_WAIT_LIMIT);
   wait_ring_quiet(STORM_CLIENT);
   storm_check_drops("final stop");
 
@@ -501,9 +501,9 @@ task automatic test_pacing_restart_storm();
        u_mem.longest_w_stall,
        u_mem.longest_b_latency
        ));
-  check(u_mem.longest_aw_stall <= PACING_READY_BOUND &&
-            u_mem.longest_w_stall <= PACING_READY_BOUND &&
-            u_mem.longest_b_latency <= PACING_B_LATENCY_MAX,
+  check(u_mem.longest_aw_stall <= RESTART_READY_BOUND &&
+            u_mem.longest_w_stall <= RESTART_READY_BOUND &&
+            u_mem.longest_b_latency <= RESTART_B_LATENCY_MAX,
         "bus outside the specification's bound");
 
   note("records of every start of the storm channels");
@@ -572,8 +572,8 @@ task automatic test_pacing_handoff_held();
   bursts = COMBINE_EN ? 2 : 1;
 
   note("fill set 0 of each client from a capture job of its channel");
-  configure_ring(HELD_CLIENT, PACING_RING_LOG2);
-  configure_ring(OTHER_CLIENT, PACING_FAST_RING_LOG2);
+  configure_ring(HELD_CLIENT, RESTART_RING_LOG2);
+  configure_ring(OTHER_CLIENT, RESTART_FAST_RING_LOG2);
   for (int c = 0; c < NUM_CLIENTS; c++) u_apb.write(slot_quota_addr(c), 32'd0, PROT_PRIV);
   u_apb.write(slot_quota_addr(HELD_CLIENT), 32'd4, PROT_PRIV);
   u_apb.write(slot_quota_addr(OTHER_CLIENT), 32'd4, PROT_PRIV);
@@ -595,16 +595,16 @@ task automatic test_pacing_handoff_held();
   u_apb.write(chan_addr(OTHER_CLIENT, OTHER_CHANNEL, CHAN_CTRL), 32'h0);
   u_apb.write(slot_quota_addr(HELD_CLIENT), 32'd0, PROT_PRIV);
   u_apb.write(slot_quota_addr(OTHER_CLIENT), 32'd0, PROT_PRIV);
-  wait_channel_idle(HELD_CLIENT, HELD_CHANNEL, PACING_WAIT_LIMIT);
-  wait_channel_idle(OTHER_CLIENT, OTHER_CHANNEL, PACING_WAIT_LIMIT);
+  wait_channel_idle(HELD_CLIENT, HELD_CHANNEL, RESTART_WAIT_LIMIT);
+  wait_channel_idle(OTHER_CLIENT, OTHER_CHANNEL, RESTART_WAIT_LIMIT);
   wait_ring_quiet(HELD_CLIENT);
   wait_ring_quiet(OTHER_CLIENT);
 
   // Let the engine finish the jobs of the old generation and report them
   waited = 0;
-  while (engine_results.size() < engine_jobs.size() && waited < PACING_WAIT_LIMIT) begin
-    repeat (PACING_POLL_CYCLES) @(posedge clk_i);
-    waited += PACING_POLL_CYCLES;
+  while (engine_results.size() < engine_jobs.size() && waited < RESTART_WAIT_LIMIT) begin
+    repeat (RESTART_POLL_CYCLES) @(posedge clk_i);
+    waited += RESTART_POLL_CYCLES;
   end
   check(engine_results.size() == engine_jobs.size(), $sformatf(
         "%0d engine jobs and %0d results after the stops", engine_jobs.size(),
@@ -621,17 +621,17 @@ task automatic test_pacing_handoff_held();
   first_update = nco_updates.size();
   u_apb.write(chan_addr(OTHER_CLIENT, OTHER_CHANNEL, CHAN_CTRL), 32'h1);
   waited = 0;
-  while (storm_updates_since(OTHER_CHANNEL, first_update) == 0 && waited < PACING_WAIT_LIMIT) begin
+  while (storm_updates_since(OTHER_CHANNEL, first_update) == 0 && waited < RESTART_WAIT_LIMIT) begin
     @(posedge clk_i);
     waited++;
   end
-  check(waited < PACING_WAIT_LIMIT, $sformatf("channel %0d opened no window after its restart",
+  check(waited < RESTART_WAIT_LIMIT, $sformatf("channel %0d opened no window after its restart",
                                               OTHER_CHANNEL));
 
   note($sformatf("slow bus for client %0d: ready in one cycle of %0d, B up to %0d cycles",
-                 HELD_CLIENT, PACING_READY_PERIOD, PACING_B_LATENCY_MAX));
-  u_mem.set_ready_period(PACING_READY_PERIOD, PACING_AW_PHASE, PACING_W_PHASE);
-  u_mem.set_latency_range(HELD_CLIENT, 0, PACING_B_LATENCY_MAX);
+                 HELD_CLIENT, RESTART_READY_PERIOD, RESTART_B_LATENCY_MAX));
+  u_mem.set_ready_period(RESTART_READY_PERIOD, RESTART_AW_PHASE, RESTART_W_PHASE);
+  u_mem.set_latency_range(HELD_CLIENT, 0, RESTART_B_LATENCY_MAX);
   u_mem.set_latency(OTHER_CLIENT, 0);
   tail_clearing = 1'b1;
   fork
@@ -663,14 +663,14 @@ task automatic test_pacing_handoff_held();
   // Wait for the hand-off of the search
   held_index = -1;
   waited = 0;
-  while (held_index < 0 && waited < PACING_WAIT_LIMIT) begin
+  while (held_index < 0 && waited < RESTART_WAIT_LIMIT) begin
     foreach (handoff_channels[k]) if (handoff_channels[k] == HELD_CHANNEL) held_index = k;
     if (held_index >= 0) break;
     repeat (16) @(posedge clk_i);
     waited += 16;
   end
   check(held_index >= 0, $sformatf("no hand-off of channel %0d within %0d cycles", HELD_CHANNEL,
-                                   PACING_WAIT_LIMIT));
+                                   RESTART_WAIT_LIMIT));
   if (held_index < 0) return;
   read_value(chan_addr(HELD_CLIENT, HELD_CHANNEL, CHAN_STATUS), status);
   note($sformatf("hand-off of channel %0d reached the bank %0d cycles after the start, STATUS %h",
@@ -686,7 +686,7 @@ task automatic test_pacing_handoff_held();
   other_result_cycle = 0;
   other_offer_cycle = 0;
   waited = 0;
-  while (other_index < 0 && waited < PACING_WAIT_LIMIT) begin
+  while (other_index < 0 && waited < RESTART_WAIT_LIMIT) begin
     for (int k = first_result; k < engine_results.size(); k++) begin
       if (other_result_cycle == 0 &&
           int'(engine_results[k].result.job.channel) == OTHER_CHANNEL) begin
@@ -703,22 +703,22 @@ task automatic test_pacing_handoff_held();
     waited++;
   end
   check(other_index >= 0, $sformatf("no hand-off of channel %0d within %0d cycles",
-                                    OTHER_CHANNEL, PACING_WAIT_LIMIT));
+                                    OTHER_CHANNEL, RESTART_WAIT_LIMIT));
   repeat (HANDOFF_WAIT_MAX + HANDOFF_ANSWER_CYCLES) @(posedge clk_i);
   poll_acq(HELD_CLIENT);
   poll_acq(OTHER_CLIENT);
 
   // Let the catch-up open its window, then stop the channels and drain
   waited = 0;
-  while (storm_updates_since(HELD_CHANNEL, first_update) == 0 && waited < PACING_WAIT_LIMIT) begin
-    repeat (PACING_POLL_CYCLES) @(posedge clk_i);
-    waited += PACING_POLL_CYCLES;
+  while (storm_updates_since(HELD_CHANNEL, first_update) == 0 && waited < RESTART_WAIT_LIMIT) begin
+    repeat (RESTART_POLL_CYCLES) @(posedge clk_i);
+    waited += RESTART_POLL_CYCLES;
     if (waited % 100_000 == 0) begin
       note($sformatf("catch-up: %0d cycles, %0d records written", waited,
                      u_scoreboard.okay_count[HELD_CLIENT]));
     end
   end
-  check(waited < PACING_WAIT_LIMIT, $sformatf("channel %0d opened no window", HELD_CHANNEL));
+  check(waited < RESTART_WAIT_LIMIT, $sformatf("channel %0d opened no window", HELD_CHANNEL));
   catch_up_update_cycle = 0;
   for (int k = first_update; k < nco_updates.size(); k++) begin
     if (catch_up_update_cycle == 0 && int'(nco_updates[k].update.slot) == HELD_CHANNEL) begin
@@ -727,8 +727,8 @@ task automatic test_pacing_handoff_held();
   end
   u_apb.write(chan_addr(HELD_CLIENT, HELD_CHANNEL, CHAN_CTRL), 32'h0);
   u_apb.write(chan_addr(OTHER_CLIENT, OTHER_CHANNEL, CHAN_CTRL), 32'h0);
-  wait_channel_idle(HELD_CLIENT, HELD_CHANNEL, PACING_WAIT_LIMIT);
-  wait_channel_idle(OTHER_CLIENT, OTHER_CHANNEL, PACING_WAIT_LIMIT);
+  wait_channel_idle(HELD_CLIENT, HELD_CHANNEL, RESTART_WAIT_LIMIT);
+  wait_channel_idle(OTHER_CLIENT, OTHER_CHANNEL, RESTART_WAIT_LIMIT);
   wait_ring_quiet(HELD_CLIENT);
   wait_ring_quiet(OTHER_CLIENT);
   tail_clearing = 1'b0;
@@ -740,9 +740,9 @@ task automatic test_pacing_handoff_held();
        u_mem.longest_w_stall,
        u_mem.longest_b_latency
        ));
-  check(u_mem.longest_aw_stall <= PACING_READY_BOUND &&
-            u_mem.longest_w_stall <= PACING_READY_BOUND &&
-            u_mem.longest_b_latency <= PACING_B_LATENCY_MAX,
+  check(u_mem.longest_aw_stall <= RESTART_READY_BOUND &&
+            u_mem.longest_w_stall <= RESTART_READY_BOUND &&
+            u_mem.longest_b_latency <= RESTART_B_LATENCY_MAX,
         "bus outside the specification's bound");
 
   note("the hand-off beside the held catch-up");

@@ -39,9 +39,10 @@ a 64-bit AXI4 write master.
   states, loss of lock with a re-acquisition grid that follows the last
   prediction, an acquiring search centre held within ±40 kHz, a disable
   that is held until the channel's stop is taken, and NCO updates at an
-  exact update epoch. The records of windows that cannot settle are paced
-  by the owner's DMA record queue, and the update epoch of a catch-up does
-  not depend on that pacing, so records never depend on bus timing.
+  exact update epoch. A channel's records of windows that cannot settle
+  wait for its previous record to leave the owner's DMA queue, a stop waits
+  for it too, and the update epoch of a catch-up does not depend on that
+  pacing, so a queue never holds two records of one channel.
 - Acquisition engine with partial matched filters and 16-point FFTs over 16
   segments, a 64-offset by 256-bin map per burst, a multi-burst ramp combine
   over up to four bursts and 17 rate hypotheses, guard rows that cover
@@ -56,9 +57,9 @@ a 64-bit AXI4 write master.
   skipped offers are counted in ``OFFER_SKIPS``. A job found stale at the
   head of a queue is dropped from that queue alone.
 - Measurement DMA with 24-record queues per client, per-client write IDs,
-  drop counting that never stalls tracking, a queue-empty flag per client
-  that paces catch-up records, bus-error stop of one ring and a draining
-  disable.
+  drop counting that never stalls tracking, a queued-record bit per client
+  and channel that paces catch-up records and stops, bus-error stop of one
+  ring and a draining disable.
 - APB register block with a privileged management page, four client pages
   with owner-only channel windows, shadow and active channel configuration,
   interrupts and a PPS latch. The C register header is `include/ctr_regs.h`.
@@ -434,7 +435,7 @@ built, with its reason.
 - The model refuses to predict an offer whose snapshot epoch lies within 600
   samples of the offer, so the cold-start `START_LO` limit with
   `OFFER_MARGIN` is checked by the model's self-tests only.
-- The tracking bank's bound on a held stop (37,345 cycles) is asserted in
+- The tracking bank's bound on a held stop (496,624 cycles) is asserted in
   simulation only. `start_warm_latch` and the unit test
   `track_queue_hold_stop` drive a stop into a catch-up, but no test drives
   one into a hand-off search. A warm start with a centre beyond ±40 kHz is tracked from that
@@ -458,13 +459,13 @@ built, with its reason.
 - Not every test has been run under Verilator: the unit tests and the
   top-level tests of the coverage set pass there; the other top-level tests
   have been run only in the simulator.
-- Under a slow bus a hand-off waits for any held catch-up of its channel,
-  up to 256 × 2,702 × 73 cycles (about 112 ms), and the scheduler's single
-  hand-off and its verification flow wait with it, so one client's
-  catch-up can delay every client's hand-offs (RV4-3). No test reaches it.
-- The first record of a start is not paced, so the no-loss rule of the
-  record queues holds only while each channel is started at most once per
-  window spacing of its client's channels (RV4-4). No test reaches it.
+- Whether a hand-off that arrives during a catch-up of its channel is
+  accepted, and whether a stop that waits for its channel's record aborts
+  the outstanding window before its first sample, depend on when that
+  record leaves its client's queue, which the client's own bus and the
+  other clients' bursts (up to 8,215 cycles through the DMA's round robin)
+  decide (R5-1). Hand-offs meet catch-ups only on channels whose window
+  after a result cannot settle. No test shows either case.
 - A catch-up's second and later tested windows need `LEAD_STEP` = 12,328
   samples more of lead each, so that the held passes of a full queue fit
   before the epoch. A start whose window 0 cannot settle therefore also
