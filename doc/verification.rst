@@ -574,10 +574,7 @@ the same input sample.
        latency 0 through the storm. Each of their windows must yield one
        record in order on the grid with ``DROP_COUNT`` 0, and their NCO
        updates after results must be exactly ``PERIOD`` apart and leave at
-       least 891 samples (14,266 cycles) before their epochs. Both builds
-       fail on the tracking bank's assertion ``centre_limit_a``, which fires
-       at the closing pass of a cold catch-up stopped during a held pass,
-       while every check of the test passes (``dv/tests/known_failures.txt``).
+       least 891 samples (14,266 cycles) before their epochs.
      - Restarts within one stall, paced by each channel's queued record under
        the bus bound
    * - ``pacing_handoff_held``
@@ -607,10 +604,7 @@ the same input sample.
        ``found`` must equal the answer's ``accepted``. Channel 9 must then
        yield one acquiring miss record on the period grid for each window
        that cannot settle and the aborted record of the window it opened,
-       with ``DROP_COUNT`` 0. Both builds fail on the tracking bank's
-       assertion ``channel_unique_a``, which fires while the discarded
-       hand-off passes the datapath beside the channel's held pass, while
-       every check of the test passes (``dv/tests/known_failures.txt``).
+       with ``DROP_COUNT`` 0.
      - A hand-off beside a catch-up held for its record queue, and a later
        hand-off of another client
 
@@ -1284,8 +1278,7 @@ other rows mostly in the reduced build, which simulates faster.
      - ``pacing_stop_catch_up``, ``pacing_stop_tracking`` (reduced)
    * - Record pacing: restarts within one stall of a slow bus, and a
        hand-off beside a held catch-up
-     - ``pacing_restart_storm``, ``pacing_handoff_held`` (reduced), both
-       known failures
+     - ``pacing_restart_storm``, ``pacing_handoff_held`` (reduced)
 
 The set runs the ramp combine at the top level in ``sched_capture_first``
 and ``sched_consecutive_bursts``, which check when the results come back and
