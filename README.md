@@ -176,17 +176,24 @@ not used.
 | With the split register-page compares (`27ada8f`) | +62.0 ps | 0 | 1,479,794 | 414,915 | 471 |
 | With the record pacing and the generation flags (`88ee3a8`) | -45.3 ps | 3 | 1,485,876 | 416,063 | 471 |
 | With the window count stepped in halves (`70affc5`) | -40.3 ps | 1 | 1,486,890 | 416,325 | 471 |
-| This tree's RTL, with the guard rows as one-hot terms (`8acf12b`) | +26.3 ps | 0 | 1,486,386 | 416,145 | 471 |
+| With the guard rows as one-hot terms (`8acf12b`) | +26.3 ps | 0 | 1,486,386 | 416,145 | 471 |
+| With the per-channel queued-record bits, before the stop's count (`c007531`) | -175.0 ps | 5 | 1,485,526 | 416,183 | 471 |
+| This tree's RTL, with the stop's count (`8b3812e`) | +83.1 ps | 0 | 1,490,461 | 417,032 | 471 |
 
 On this tree's RTL every end point meets the clock at the slow corner. The
-worst are in the acquisition engine's ramp combine (`u_combine.term_q` to
-`pair_q`, +26.3 ps), and by unit the worst slack is: acquisition engine
-+26.3, channelizer +100.9, correlator +110.7, scheduler +142.0, window
-capture +172.2, tracking bank +199.8, DMA +202.1, register block +275.1
-ps. The 10% of the period aimed at (222 ps) is not in hand in six units.
-The synthesis report's layout estimate, which adds wire load and clock
-latency, puts the channelizer NCO's phase step (`u_nco.s2_apply_q` to
-`s3_phase_next_q[31]`, built as a ripple of full-adder cells) at -12.3 ps.
+worst is in the DMA (`reserved_q` through the ring-full test and the
+accept to the queue count `queued_q`, +83.1 ps), and by unit the worst
+slack is: DMA +83.1, acquisition engine +97.5, channelizer +120.7,
+scheduler +133.4, correlator +158.7, window capture +203.9, top level
++205.2, tracking bank +224.0, register block +292.4 ps. The 10% of the
+period aimed at (222 ps) is not in hand in six units. The synthesis
+report's layout estimate, which adds wire load and clock latency, puts the
+channelizer NCO's phase step (`u_nco.s2_apply_q` to `s3_phase_next_q[31]`,
+built as a ripple of full-adder cells) at -23.3 ps. That step's RTL has not
+changed since `8acf12b`, but synthesis builds it differently from run to
+run of the flat design: on `c007531` it chose the update select before the
+adder and missed by 175.0 ps at five end points in lane 0, while lane 1
+kept +130.5 ps. No RTL change was made for it.
 
 The record pacing added a hold flag to the tracking bank's tokens, and the
 next whole run failed in the propagation's second stage (`tok_q[1]` to
@@ -251,9 +258,9 @@ units marked "this tree's" have the RTL of this tree.
 | `ctr_ingest` | `fb84f9b`, as `ctr_channelizer` | 2,104 | 1,217 | 673 | 272 | 0 | +244.5 / +85.9 | +332.8 / +19.9 | +1,381.3 / +62.3 | +1,482.0 / +33.2 | 0 | proved |
 | `ctr_channelizer` | `88ee3a8`, this tree's but for the package's `guard_rows`, which it does not use | 328,330 | 201,199 | 110,953 | 43,057 | 4 | +212.5 / +67.0 | +349.4 / +14.7 | +486.9 / +208.0 | +1,042.3 / +102.6 | 0 | proved |
 | `ctr_correlator` | `88ee3a8`, this tree's but for the package's `guard_rows`, which it does not use | 224,218 | 144,794 | 70,167 | 28,679 | 0 | +162.0 / +74.2 | +346.7 / +13.5 | +740.6 / +136.8 | +1,166.7 / +64.3 | 0 | proved |
-| `ctr_track` | `8acf12b`, this tree's (routing seed 2) | 707,129 | 695,051 | 299,389 | 99,079 | 9 | +87.7 / +36.1 | +178.5 / +7.3 | +279.9 / +242.6 | +953.7 / +118.4 | 0 | proved |
+| `ctr_track` | `7d8496c`, this tree's (routing seed 2) | 714,377 | 698,539 | 302,840 | 99,896 | 9 | +79.3 / +42.3 | +162.1 / +8.3 | +797.9 / +224.9 | +1,175.3 / +110.6 | 0 | proved |
 | `ctr_scheduler` | `8acf12b`, this tree's | 146,774 | 86,041 | 43,569 | 21,252 | 11 | +104.3 / +61.6 | +227.9 / +13.0 | +362.9 / +130.2 | +970.2 / +66.1 | 0 | proved |
-| `ctr_dma` | `88ee3a8`, this tree's but for the package's `guard_rows`, which it does not use | 12,542 | 5,883 | 4,835 | 2,575 | 4 | +89.3 / +53.7 | +226.7 / +16.5 | +1,305.7 / +80.5 | +1,438.0 / +39.5 | 0 | proved |
+| `ctr_dma` | `c007531`, this tree's | 15,962 | 8,769 | 5,393 | 3,037 | 4 | +216.5 / +59.7 | +287.6 / +16.7 | +1,236.1 / +86.7 | +1,407.4 / +44.3 | 0 | proved |
 | `ctr_regs` | `fb84f9b`, as `ctr_channelizer` | 129,466 | 73,165 | 34,734 | 17,260 | 0 | +57.7 / +24.2 | +227.0 / +12.8 | +372.7 / +126.5 | +991.3 / +66.4 | 0 | proved |
 | `ctr_wcapture` | `fb84f9b`, as `ctr_channelizer` | 144,924 | 87,016 | 48,259 | 18,668 | 0 | +23.5 / +58.8 | +113.3 / +17.1 | +653.4 / +66.9 | +1,122.4 / +35.1 | 0 | proved |
 | `ctr_wmem` | `fb84f9b`, as `ctr_channelizer` | 11,637 | 4,714 | 2,227 | 49,095 | 71 | +114.8 / +36.8 | +244.3 / +21.5 | +1,263.9 / +150.9 | +1,423.1 / +75.1 | 0 | proved |
@@ -266,14 +273,15 @@ the fast corner, against a hold time of 14.4 ps, the 50 ps clock
 uncertainty and the 20 ps margin of the repair. Tie cells for the reset
 pins and port buffers add the rest, so the layouts are 1.5 to 2.7 times
 their synthesized cell counts.
-The tracking bank's synthesized netlist holds 333,795 cells that drive
-nothing, mostly token register bits that the pipeline carries but no later
-stage reads and that synthesis keeps for the equivalence check; the
-floorplan removes them. With the default routing seed its layout on this
-RTL left 228 router violations (spacing and shorts), and with seed 2
-none, so `syn/pnr/config.mk` gives it seed 2. The router also reported 3
-violations among cells that its violation report does not count, and these
-were not examined.
+The tracking bank's synthesized netlist holds about 333,700 cells that
+drive nothing, mostly token register bits that the pipeline carries but no
+later stage reads and that synthesis keeps for the equivalence check; the
+floorplan removes them. With the default routing seed its layout on the RTL
+of `8acf12b` left 228 router violations (spacing and shorts), and with seed
+2 none, so `syn/pnr/config.mk` gives it seed 2, which also routed this
+tree's RTL with none. On `8acf12b` the router also reported 3 violations
+among cells that its violation report does not count, and these were not
+examined.
 
 The layout under the earlier SDC (600 ps on every unit port, reset
 untimed) fails the new check: the DMA laid out that way has no recovery
@@ -387,16 +395,19 @@ built, with its reason.
   and acquisition engine (90 runs) and `.ci/run` passed, but the whole
   regression was not run again.
 - Timing: the whole design meets 450 MHz at the slow corner in synthesis
-  (+26.3 ps, `make synth` on `8acf12b`), but the aimed 10% of the period is
+  (+83.1 ps, `make synth` on `8b3812e`), but the aimed 10% of the period is
   not in hand in six units, and the synthesis report's layout estimate puts
-  the channelizer NCO's phase step at -12.3 ps. The whole design has not
-  been placed.
+  the channelizer NCO's phase step at -23.3 ps. On `c007531`, whose
+  channelizer RTL is the same, synthesis built that step as one carry chain
+  behind the update select and missed by 175.0 ps, so the step's timing
+  depends on how synthesis happens to structure it. The whole design has
+  not been placed.
 - Layout: `make pnr` has not run all ten units in one call; each was laid
   out alone. The acquisition engine (whole, default build) did not route
   after three attempts (25,591 router violations on this tree's RTL, and
   -223.7 ps of setup after global routing), so no layout of it exists.
   Fast-corner hold slack is below the repair's 20 ps margin in the tracking
-  bank (+7.3 ps), the register block (+12.8 ps), the correlator
+  bank (+8.3 ps), the register block (+12.8 ps), the correlator
   (+13.5 ps) and the channelizer (+14.7 ps), though not negative. The
   150 ps wire and abort-merge allowances of the port budgets are checked by
   no layout, the chain from the scheduler's `open_o` through the window
