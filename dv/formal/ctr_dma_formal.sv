@@ -17,7 +17,7 @@ module ctr_dma_formal
 );
 
   ring_status_t [NUM_CLIENTS-1:0] ring_status;
-  logic         [NUM_CLIENTS-1:0] record_queue_empty;
+  logic [NUM_CLIENTS-1:0][NUM_CHANNELS-1:0] record_queued;
   logic                           awvalid;
   logic         [   AXI_ID_W-1:0] awid;
   logic         [ AXI_ADDR_W-1:0] awaddr;
@@ -40,7 +40,7 @@ module ctr_dma_formal
       .record_i       (record_i),
       .ring_cfg_i     (ring_cfg_i),
       .ring_status_o  (ring_status),
-      .record_queue_empty_o(record_queue_empty),
+      .record_queued_o(record_queued),
       .m_axi_awvalid_o(awvalid),
       .m_axi_awready_i(m_axi_awready_i),
       .m_axi_awid_o   (awid),
@@ -115,6 +115,10 @@ module ctr_dma_formal
         (ring_cfg_i[c].base == cfg_q[c].base && ring_cfg_i[c].size_log2 == cfg_q[c].size_log2) ||
         (status_q[c].idle && !ring_cfg_i[c].enable && !cfg_q[c].enable));
   end
+
+  // Offer records of the tracking channels only
+  RecordChannelInRange :
+  assume property (@(posedge clk_i) !record_valid_i || 32'(record_i.channel) < NUM_CHANNELS);
 
   // Answer only bursts whose address and last beat were taken
   // The DMA has one burst on the write channels at a time and holds AWID through it.

@@ -9,7 +9,8 @@ reach: mode cover
 reach: depth 24
 
 [engines]
-prove: smtbmc yices
+# Yices had not closed the induction of the channel marks after 30 minutes
+prove: smtbmc bitwuzla
 reach: smtbmc yices
 
 [script]

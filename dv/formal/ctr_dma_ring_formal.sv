@@ -9,6 +9,7 @@ module ctr_dma_ring_formal
     input logic [ 4:0] size_log2_i,
     input logic [31:0] tail_i,
     input logic        push_i,
+    input channel_t    push_channel_i,
     input logic        issue_i,
     input logic        response_i,
     input logic        response_error_i
@@ -20,7 +21,7 @@ module ctr_dma_ring_formal
   logic         [       QUEUE_PTR_W-1:0] write_ptr;
   logic         [       QUEUE_PTR_W-1:0] read_ptr;
   logic                                  eligible;
-  logic                                  queue_empty;
+  logic         [      NUM_CHANNELS-1:0] chan_queued;
   logic         [RING_SIZE_LOG2_MAX-1:0] issue_index;
   ring_status_t                          status;
 
@@ -31,11 +32,12 @@ module ctr_dma_ring_formal
       .size_log2_i     (size_log2_i),
       .tail_i          (tail_i),
       .push_i          (push_i),
+      .push_channel_i  (push_channel_i),
       .accept_o        (accept),
       .write_ptr_o     (write_ptr),
       .read_ptr_o      (read_ptr),
       .eligible_o      (eligible),
-      .queue_empty_o   (queue_empty),
+      .chan_queued_o   (chan_queued),
       .issue_i         (issue_i),
       .issue_index_o   (issue_index),
       .response_i      (response_i),
@@ -52,6 +54,10 @@ module ctr_dma_ring_formal
 
   StartInReset :
   assume property (@(posedge clk_i) !first_q || !rst_ni);
+
+  // Offer records of the tracking channels only
+  PushChannelInRange :
+  assume property (@(posedge clk_i) !push_i || 32'(push_channel_i) < NUM_CHANNELS);
 
   // Issue only eligible records and answer only issued bursts
   logic [3:0] bursts_q;
@@ -117,6 +123,12 @@ module ctr_dma_ring_formal
   CoverErrorStop :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       response_i && response_error_i && enable_i && u_ring.outstanding_q == 3'd2);
+  CoverTwoOfOneChannel :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_i && u_ring.queued_q == 5'd2 && chan_queued != '0 && (chan_queued & (chan_queued - 1'b1)) == '0);
+  CoverErrorClearsChannels :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      response_i && response_error_i && !status.stopped && (chan_queued & (chan_queued - 1'b1)) != '0);
   CoverWrapOccupancy :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       settled && status.head == 32'd3 && tail_i == 32'd2);

@@ -13,7 +13,8 @@ FORMAL_DIR = os.path.dirname(os.path.abspath(__file__))
 
 # Job, task and what a pass of it shows
 JOBS = [
-    ("ctr_dma_ring", "prove", "HEAD within TAIL + size, every record written or counted as dropped"),
+    ("ctr_dma_ring", "prove", "HEAD within TAIL + size, every record written or counted as dropped, "
+     "channel bits follow the queued records"),
     ("ctr_dma_ring", "reach", "the ring assumptions reach full-ring drops and errors"),
     ("ctr_dma", "prove", "writes inside the ring in slot order, at most 4 bursts per ID"),
     ("ctr_dma", "order", "records reach the bus once, in offer order"),
