@@ -17,7 +17,7 @@ module ctr_dma_tb;
   record_t record;
   ring_cfg_t [CLIENTS-1:0] ring_cfg;
   ring_status_t [CLIENTS-1:0] ring_status;
-  logic [CLIENTS-1:0] record_queue_empty;
+  logic [CLIENTS-1:0][NUM_CHANNELS-1:0] record_queued;
   logic awvalid;
   logic awready;
   logic [AXI_ID_W-1:0] awid;
@@ -45,7 +45,7 @@ module ctr_dma_tb;
       .record_i       (record),
       .ring_cfg_i     (ring_cfg),
       .ring_status_o  (ring_status),
-      .record_queue_empty_o(record_queue_empty),
+      .record_queued_o(record_queued),
       .m_axi_awvalid_o(awvalid),
       .m_axi_awready_i(awready),
       .m_axi_awid_o   (awid),
@@ -321,6 +321,156 @@ module ctr_dma_tb;
     end
   end
 
+  // Model the queued-record bits
+  // The model replays each cycle two cycles late, once the address offer
+  // shows whether a burst was chosen in it, and then compares the bits of the
+  // cycle after it.
+  typedef struct {
+    logic                                 record_valid;
+    client_t                              client;
+    channel_t                             channel;
+    logic [CLIENTS-1:0]                   enable;
+    logic [CLIENTS-1:0]                   error;
+    logic [CLIENTS-1:0][31:0]             tail;
+    logic [CLIENTS-1:0][4:0]              size_log2;
+    logic                                 awvalid;
+    logic [AXI_ID_W-1:0]                  awid;
+    logic [CLIENTS-1:0][NUM_CHANNELS-1:0] queued;
+  } bits_sample_t;
+
+  logic bits_check_on;
+  bits_sample_t bits_samples[$];
+  int unsigned queue_model[CLIENTS][$];
+  int unsigned queue_model_accepted[CLIENTS];
+  logic queue_model_stopped[CLIENTS];
+  logic queue_model_enable[CLIENTS];
+  int unsigned bits_cycles;
+  int unsigned bits_falls;
+  int unsigned bits_drops;
+  int unsigned bits_failures;
+
+  function automatic logic [NUM_CHANNELS-1:0] model_bits(int c);
+    logic [NUM_CHANNELS-1:0] bits;
+    bits = '0;
+    for (int n = 0; n < queue_model[c].size(); n++) begin
+      bits[queue_model[c][n]] = 1'b1;
+    end
+    return bits;
+  endfunction
+
+  function automatic void replay_cycle(bits_sample_t now, bits_sample_t next, bits_sample_t later);
+    logic [CLIENTS-1:0][NUM_CHANNELS-1:0] earlier;
+    logic [CLIENTS-1:0][NUM_CHANNELS-1:0] expected;
+    for (int c = 0; c < CLIENTS; c++) begin
+      logic rise;
+      logic offered;
+      logic dropped;
+      logic chosen;
+      logic flush;
+      earlier[c] = model_bits(c);
+      rise = now.enable[c] && !queue_model_enable[c];
+      queue_model_enable[c] = now.enable[c];
+      if (rise) begin
+        queue_model_accepted[c] = 0;
+      end
+
+      // Drop the record on a disabled, stopped or full ring or queue
+      offered = now.record_valid && now.client == client_t'(c);
+      dropped = !now.enable[c] || queue_model_stopped[c] || now.error[c] ||
+          queue_model[c].size() == RECORD_QUEUE_DEPTH ||
+          queue_model_accepted[c] - now.tail[c] == 32'(1) << now.size_log2[c];
+
+      // Take the record of a burst chosen in this cycle
+      chosen = later.awvalid && !next.awvalid && later.awid == AXI_ID_W'(c);
+      if (chosen) begin
+        if (queue_model[c].size() == 0) begin
+          bits_failures++;
+          fail($sformatf("client %0d burst chosen with no record queued", c));
+        end else begin
+          void'(queue_model[c].pop_front());
+        end
+      end
+
+      // Empty the queue on a disable or a bus error
+      flush = !now.enable[c] || (now.error[c] && !queue_model_stopped[c]);
+      if (flush) begin
+        if (chosen) begin
+          bits_failures++;
+          fail($sformatf("client %0d burst chosen in the cycle its queue was emptied", c));
+        end
+        queue_model[c].delete();
+      end
+      if (now.error[c]) begin
+        queue_model_stopped[c] = 1'b1;
+      end else if (rise) begin
+        queue_model_stopped[c] = 1'b0;
+      end
+
+      if (offered && dropped) begin
+        bits_drops++;
+      end else if (offered) begin
+        queue_model[c].push_back(int'(now.channel));
+        queue_model_accepted[c]++;
+      end
+      expected[c] = model_bits(c);
+      if (chosen) begin
+        bits_falls += $countones(earlier[c] & ~expected[c]);
+      end
+    end
+
+    bits_cycles++;
+    if (next.queued != expected) begin
+      bits_failures++;
+      if (bits_failures <= 10) begin
+        fail($sformatf("queued bits %h, expected %h", next.queued, expected));
+      end else begin
+        failures++;
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n || !bits_check_on) begin
+      bits_samples.delete();
+      for (int c = 0; c < CLIENTS; c++) begin
+        queue_model[c].delete();
+        queue_model_accepted[c] = 0;
+        queue_model_stopped[c] = 1'b0;
+        queue_model_enable[c] = 1'b0;
+      end
+    end else begin
+      bits_sample_t now;
+      now.record_valid = record_valid;
+      now.client = record_client;
+      now.channel = record.channel;
+      for (int c = 0; c < CLIENTS; c++) begin
+        now.enable[c] = ring_cfg[c].enable;
+        now.error[c] = bvalid && bready && bid == AXI_ID_W'(c) && bresp[1];
+        now.tail[c] = ring_cfg[c].tail;
+        now.size_log2[c] = ring_cfg[c].size_log2;
+      end
+      now.awvalid = awvalid;
+      now.awid = awid;
+      now.queued = record_queued;
+      bits_samples.push_back(now);
+      if (bits_samples.size() == 3) begin
+        replay_cycle(bits_samples[0], bits_samples[1], bits_samples[2]);
+        void'(bits_samples.pop_front());
+      end
+    end
+  end
+
+  // Keep the last two cycles of the bits and the address valid
+  logic [CLIENTS-1:0][NUM_CHANNELS-1:0] queued_1;
+  logic [CLIENTS-1:0][NUM_CHANNELS-1:0] queued_2;
+  logic awvalid_1;
+
+  always @(posedge clk) begin
+    queued_1  <= record_queued;
+    queued_2  <= queued_1;
+    awvalid_1 <= awvalid;
+  end
+
   // Present queued records on the falling edge, one a cycle
   // The record port has this one driver. A send that cleared the valid after
   // its clock edge, followed at once by a send that set it again, puts two
@@ -342,9 +492,13 @@ module ctr_dma_tb;
 
   // Stimulus helpers
   task automatic send_record(int c);
+    send_channel_record(c, c);
+  endtask
+
+  task automatic send_channel_record(int c, int channel);
     record_t value;
     value = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
-    value.channel = channel_t'(c);
+    value.channel = channel_t'(channel);
     value.seq = seq_t'(sent_count[c]);
     sent[c].push_back(value);
     sent_count[c]++;
@@ -731,31 +885,258 @@ module ctr_dma_tb;
     end
   endtask
 
-  task automatic test_queue_empty();
-    test_name = "queue_empty";
-    $display("[%0d] test %s: queue flags while the address channel stalls", cycle, test_name);
-    configure(1, 40'h40_0000, 4);
-    configure(3, 40'h50_0000, 4);
-    enable_ring(1);
-    enable_ring(3);
-    expect_equal("flags after enable", record_queue_empty, 4'b1111);
+  // Let the stalled address through and check the burst chosen next
+  // The bit of its channel is still set in the cycle of the choice and
+  // falls in the next cycle, unless a newer record of the channel is queued.
+  task automatic pass_address(int c, int channel, logic falls);
+    release awready;
+    do begin
+      @(posedge clk);
+    end while (!(awvalid && awready));
+
+    // Stall again after the edge, so that the handshake is not lost to a
+    // force made in the same time step as the clock edge
+    @(negedge clk);
+    force awready = 1'b0;
+    do begin
+      @(posedge clk);
+    end while (!(awvalid && !awvalid_1));
+    expect_equal("client of the next burst", awid, c);
+    expect_equal($sformatf("client %0d channel %0d bit in the cycle of the choice", c, channel),
+                 queued_2[c][channel], 1);
+    expect_equal($sformatf("client %0d channel %0d bit in the cycle after the choice", c, channel),
+                 queued_1[c][channel], !falls);
+  endtask
+
+  function automatic logic [NUM_CHANNELS-1:0] channel_bit(int channel);
+    return NUM_CHANNELS'(1) << channel;
+  endfunction
+
+  task automatic expect_bits(string what, logic [CLIENTS-1:0][NUM_CHANNELS-1:0] expected);
+    for (int c = 0; c < CLIENTS; c++) begin
+      expect_equal($sformatf("%s, client %0d bits", what, c), record_queued[c], expected[c]);
+    end
+  endtask
+
+  task automatic test_queued_bits();
+    logic [CLIENTS-1:0][NUM_CHANNELS-1:0] expected;
+    logic [CLIENTS-1:0][NUM_CHANNELS-1:0] snapshot;
+    int unsigned drops_before;
+    int unsigned four_busy;
+    test_name = "queued_bits";
+    bits_check_on = 1'b1;
+    bits_cycles = 0;
+    bits_falls = 0;
+    bits_drops = 0;
+    bits_failures = 0;
+
+    // Queue records of several channels in every client behind a stalled address
+    $display("[%0d] test %s: records of several channels in four queues", cycle, test_name);
+    for (int c = 0; c < CLIENTS; c++) begin
+      configure(c, AXI_ADDR_W'(40'h300_0000 * (c + 1)), 6);
+      enable_ring(c);
+    end
+    expect_bits("after enable", '0);
     aw_stall_max = 0;
     force awready = 1'b0;
 
-    // Send three records of client 1: the first is chosen, the others wait
-    for (int n = 0; n < 3; n++) begin
-      send_record(1);
-    end
-    send_record(0);
-    idle_cycles(20);
-    expect_equal("flags with two records queued", record_queue_empty, 4'b1101);
+    // The first record is chosen at once and holds the address channel
+    send_channel_record(0, 20);
+    send_channel_record(1, 5);
+    send_channel_record(1, 9);
+    send_channel_record(3, 5);
+    send_channel_record(0, 23);
+    send_channel_record(2, 0);
+    send_channel_record(1, 5);
+    send_channel_record(3, 17);
+    idle_cycles(4);
+    expected[0] = channel_bit(23);
+    expected[1] = channel_bit(5) | channel_bit(9);
+    expected[2] = channel_bit(0);
+    expected[3] = channel_bit(5) | channel_bit(17);
+    expect_bits("with seven records queued", expected);
 
-    // Drain the queue
+    // Let the bursts out one at a time, round robin from client 1
+    $display("[%0d] test %s: one burst at a time", cycle, test_name);
+    pass_address(1, 5, 1'b0);
+    pass_address(2, 0, 1'b1);
+    pass_address(3, 5, 1'b1);
+    pass_address(0, 23, 1'b1);
+    pass_address(1, 9, 1'b1);
+    pass_address(3, 17, 1'b1);
+    expect_equal("client 1 channel 5 bit with its second record queued", record_queued[1][5], 1);
+    pass_address(1, 5, 1'b1);
+    expect_bits("with every record chosen", '0);
     release awready;
     wait_drained(3000);
-    expect_equal("flags after the drain", record_queue_empty, 4'b1111);
-    check_counts(1, 0);
+    for (int c = 0; c < CLIENTS; c++) begin
+      check_counts(c, 0);
+    end
+    reset_block();
+
+    // Fill every client's outstanding bursts and queue four more records each
+    $display("[%0d] test %s: a disable and a bus error clear only their own client", cycle,
+             test_name);
+    for (int c = 0; c < CLIENTS; c++) begin
+      configure(c, AXI_ADDR_W'(40'h300_0000 * (c + 1)), 6);
+      enable_ring(c);
+    end
+    b_latency[0] = 1500;
+    b_latency[1] = 300;
+    b_latency[2] = 300;
+    b_latency[3] = 1500;
+    error_burst[2] = 0;
+    for (int n = 0; n < 8; n++) begin
+      for (int c = 0; c < CLIENTS; c++) begin
+        send_channel_record(c, (6 * c + 5 * n) % NUM_CHANNELS);
+      end
+    end
+    idle_cycles(200);
+    for (int c = 0; c < CLIENTS; c++) begin
+      expected[c] = '0;
+      for (int n = 4; n < 8; n++) begin
+        expected[c] |= channel_bit((6 * c + 5 * n) % NUM_CHANNELS);
+      end
+    end
+    expect_bits("with four records queued in each client", expected);
+
+    // Disable client 1
+    snapshot = record_queued;
+    ring_cfg[1].enable <= 1'b0;
+    @(posedge clk);
+    expect_equal("client 1 bits in the cycle of the disable", record_queued[1], snapshot[1]);
+    @(posedge clk);
+    expected = snapshot;
+    expected[1] = '0;
+    expect_bits("in the cycle after the disable", expected);
+
+    // A record for the disabled ring sets no bit
+    idle_cycles(4);
+    drops_before = ring_status[1].drops;
+    send_channel_record(1, 11);
+    idle_cycles(4);
+    expect_bits("after a record for the disabled ring", expected);
+    expect_equal("client 1 drops after a record for the disabled ring", ring_status[1].drops,
+                 drops_before + 1);
+
+    // Bus error on the first burst of client 2
+    do begin
+      @(posedge clk);
+    end while (!(bvalid && bready && bid == 2'd2));
+    expect_equal("client 2 response is an error", bresp, 2'b10);
+    snapshot = record_queued;
+    expect_equal("client 2 bits set in the cycle of the error", snapshot[2] != '0, 1);
+    @(posedge clk);
+    expected = snapshot;
+    expected[2] = '0;
+    expect_bits("in the cycle after the bus error", expected);
+
+    // A record for the stopped ring sets no bit
+    idle_cycles(2);
+    drops_before = ring_status[2].drops;
+    send_channel_record(2, 12);
+    idle_cycles(4);
+    expect_equal("client 2 stopped", ring_status[2].stopped, 1);
+    expect_bits("after a record for the stopped ring", expected);
+    expect_equal("client 2 drops after a record for the stopped ring", ring_status[2].drops,
+                 drops_before + 1);
+    wait_drained(10000);
+    expect_bits("after the drain", '0);
+    check_counts(0, 0);
+    check_counts(3, 0);
+
+    // Client 1 lost its four queued records and the late one, and client 2 its
+    // failed burst, the three behind it, its four queued records and the late one
+    expect_equal("client 1 drops", ring_status[1].drops, 5);
+    expect_equal("client 2 drops", ring_status[2].drops, 9);
+    expect_equal("client 2 errors", ring_status[2].errors, 1);
+    reset_block();
+
+    // A full queue drops the record of a channel that has none queued
+    $display("[%0d] test %s: records dropped by a full queue and a full ring", cycle, test_name);
+    configure(3, 40'h500_0000, 6);
+    enable_ring(3);
+    force awready = 1'b0;
+    send_channel_record(3, 0);
+    for (int channel = 0; channel < NUM_CHANNELS - 1; channel++) begin
+      send_channel_record(3, channel);
+    end
+    send_channel_record(3, 0);
+    idle_cycles(4);
+    expect_equal("client 3 bits with a full queue", record_queued[3], 24'h7f_ffff);
+    send_channel_record(3, 23);
+    idle_cycles(4);
+    expect_equal("client 3 bits after a record met the full queue", record_queued[3],
+                 24'h7f_ffff);
+    expect_equal("client 3 drops after a record met the full queue", ring_status[3].drops, 1);
+    release awready;
+    wait_drained(5000);
+    check_counts(3, 1);
+
+    // A full ring drops a record although its queue has room
+    configure(0, 40'h600_0000, 4);
+    enable_ring(0);
+    consumer_on = 1'b0;
+    force awready = 1'b0;
+    for (int channel = 1; channel <= 16; channel++) begin
+      send_channel_record(0, channel);
+    end
+    idle_cycles(4);
+    expected = '0;
+    for (int channel = 2; channel <= 16; channel++) begin
+      expected[0] |= channel_bit(channel);
+    end
+    expect_bits("with the ring full", expected);
+    send_channel_record(0, 17);
+    idle_cycles(4);
+    expect_bits("after a record met the full ring", expected);
+    expect_equal("client 0 drops after a record met the full ring", ring_status[0].drops, 1);
+    release awready;
+    wait_drained(5000);
     check_counts(0, 1);
+    reset_block();
+
+    // Random traffic of all four clients, with a few channels repeated
+    $display("[%0d] test %s: random records of four clients with stalls", cycle, test_name);
+    for (int c = 0; c < CLIENTS; c++) begin
+      configure(c, AXI_ADDR_W'(40'h300_0000 * (c + 1)), 6);
+      enable_ring(c);
+      b_latency[c] = $urandom_range(60);
+    end
+    aw_stall_max = 64;
+    w_stall_max = 64;
+    stall_percent = 1;
+    consumer_delay = 20;
+    error_burst[1] = 30;
+    four_busy = 0;
+    for (int n = 0; n < 500; n++) begin
+      send_channel_record($urandom_range(CLIENTS - 1), $urandom_range(1) == 0 ?
+                          $urandom_range(3) : $urandom_range(NUM_CHANNELS - 1));
+      if (record_queued[0] != '0 && record_queued[1] != '0 && record_queued[2] != '0 &&
+          record_queued[3] != '0) begin
+        four_busy++;
+      end
+      if ($urandom_range(1) == 0) begin
+        idle_cycles($urandom_range(16));
+      end
+    end
+    aw_stall_max = 0;
+    w_stall_max = 0;
+    wait_drained(20000);
+    expect_bits("after the random traffic", '0);
+    expect_equal("cycles with bits set in all four clients", four_busy > 0, 1);
+    for (int c = 0; c < CLIENTS; c++) begin
+      $display("[%0d] test %s: client %0d wrote %0d records and dropped %0d", cycle, test_name, c,
+               written[c], ring_status[c].drops);
+      check_counts(c, ring_status[c].drops);
+    end
+
+    $display("[%0d] test %s: bits of %0d cycles compared, %0d falls after a choice,", cycle,
+             test_name, bits_cycles, bits_falls);
+    $display("[%0d] test %s: %0d records dropped, %0d mismatches", cycle, test_name, bits_drops,
+             bits_failures);
+    expect_equal("cycles compared", bits_cycles > 0, 1);
+    bits_check_on = 1'b0;
   endtask
 
   initial begin
@@ -768,6 +1149,7 @@ module ctr_dma_tb;
     record_valid = 1'b0;
     record_client = '0;
     record = '0;
+    bits_check_on = 1'b0;
     if (!$value$plusargs("TEST=%s", only)) begin
       only = "all";
     end
@@ -807,8 +1189,8 @@ module ctr_dma_tb;
       test_random(600);
       reset_block();
     end
-    if (only == "all" || only == "queue_empty") begin
-      test_queue_empty();
+    if (only == "all" || only == "queued_bits") begin
+      test_queued_bits();
       reset_block();
     end
     if (only == "all" || only == "reset_mid_burst") begin
