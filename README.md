@@ -315,7 +315,9 @@ it would have needed about ten hours.
 
 Proofs (`make formal`, in CI): the ring invariants of the DMA (every record
 written once or counted as dropped, HEAD within TAIL plus the ring size, no
-write outside the ring, at most four bursts per client) and the correlator's
+write outside the ring, at most four bursts per client, and each
+channel's queued-record bit set exactly while a record of the channel is in
+the client's queue, for records of channels 0 to 23) and the correlator's
 tracking-first reservation are proved unbounded; record order on the bus is
 proved to depth 12, and the buffer pool's quota and no-double-grant checks to
 depth 14. Their concurrent twins run in every top-level simulation and in
