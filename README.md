@@ -346,28 +346,20 @@ their arguments, given in the table (the two waivers).
 
 ### CI time and regression
 
-`.ci/run` ran on a clean clone of commit `83461b2`, which has this tree's
-RTL, with an empty home and `JOBS=6` on the 8-core machine, beside a layout
-of the tracking bank on 3 cores: 33 minutes (1,980 s) and 195 CPU minutes,
-passed. Steps, wall and CPU seconds: lint 27 / 46, elab 3 / 4, model
-self-tests 16 / 12, proofs 68 / 195; the 151 unit and CI-set simulations
-624 / 4,293, the six mutant proofs 331 / 256 and the two top-level coverage
-builds 801 / 573 (side by side); then coverage 1,109 / 6,240 and the
-deliberate faults 67 / 105 (22 killed, 6 proved equivalent, 2 waived). All
-RTL files together reach 99.2% of lines and 98.5% of branches. The commits
-after `83461b2` change only the tracking bank's routing seed and the
-documents. An earlier run on `31ddefe`, before the last two RTL changes,
-also passed (1,977 s). The two-core time was not measured this session.
+`.ci/run` ran on a clean clone of commit `668fea9`, which has this tree's
+RTL and tests, with an empty home and `JOBS=6` on the 8-core machine: 38
+minutes (2,265 s) and 231 CPU minutes, passed. Steps, wall and CPU seconds:
+lint 29 / 46, elab 4 / 4, model self-tests 19 / 15, proofs 141 / 486; the
+165 unit and CI-set simulations 842 / 5,828, the six mutant proofs 413 / 298
+and the two top-level coverage builds 1,054 / 747 (side by side); then
+coverage 1,068 / 6,319 and the deliberate faults 60 / 103 (22 killed, 6
+proved equivalent, 2 waived). All RTL files together reach 99.2% of lines
+and 98.5% of branches. The two-core time was not measured this session;
+at 231 CPU minutes it cannot be under 115 minutes.
 
-`make regress` (every top-level test on both builds, 122 runs) ran on a
-clean clone of commit `70114cd`, whose RTL is this tree's but for the two
-changes of the same function named above: 107 passed and 14 failed. The 14
-failures were the five model cases whose catch-up windows the model still
-predicted with the old `LEAD_STEP`, `case_catch_up_after_result.default`
-for the same reason, and the generation tests, which read the start's
-generation after a fixed 200 cycles that the specification does not
-promise. After the model and the tests were corrected, all 23 runs of those
-tests and of the new start tests passed on commit `29d239f` (same RTL).
+`make regress` (every top-level test on both builds, 138 runs) ran on
+commit `8b3812e`, which has this tree's RTL, with `JOBS=6` on the 8-core
+machine: all 138 passed, in 39 minutes (2,354 s) and 16,845 CPU seconds.
 
 ## Known issues
 
@@ -385,17 +377,11 @@ built, with its reason.
   assertions, would save about 2,600 CPU seconds; this is not done. Two
   scheduler unit tests hit a simulator internal fault and restarted, which
   cost about 950 CPU seconds in that run (`tools/README.rst`).
-- CI time on 8 cores: 33 minutes on `JOBS=6` with a layout beside it
-  (above), against the 30-minute aim; coverage and its two top-level builds
-  are the longest steps. No run on all 8 cores with nothing beside it is
-  recorded.
-- `make regress` ran on the RTL of commit `70114cd` (with the corrected
-  model and tests for its 14 failures on `29d239f`). The two later RTL
-  changes, the window count stepped in halves and the guard rows as one-hot
-  terms, keep the same functions (the guard rows were compared over every
-  decimation); after them the unit tests of the tracking bank, scheduler
-  and acquisition engine (90 runs) and `.ci/run` passed, but the whole
-  regression was not run again.
+- CI time on 8 cores: 38 minutes on `JOBS=6` (above), against the
+  30-minute aim; coverage and its two top-level builds are the longest
+  steps. The record pacing's tests and proofs added about 36 CPU minutes to
+  the 195 of the run before them, which also lengthens the two-core time
+  above. No run on all 8 cores with nothing beside it is recorded.
 - Timing: the whole design meets 450 MHz at the slow corner in synthesis
   (+83.1 ps, `make synth` on `8b3812e`), but the aimed 10% of the period is
   not in hand in six units, and the synthesis report's layout estimate puts
