@@ -736,14 +736,15 @@ queue on ``record_queued_o``, one bit per client and channel. A bit is set
 in the cycle after a record of the channel is accepted into that queue and
 cleared in the cycle after the channel's last record there leaves it, or
 when the queue is emptied by a disable or a bus error. The tracking bank
-writes a record of a channel only while the channel's bit for its owner is
-low. It holds the next window that cannot settle while the bit is high, for
-at most ``HOLD_MAX`` passes (see "Windows that cannot settle" in the
-tracking bank chapter). It stops a channel that has a window outstanding
-only while the bit is low, or ``RECORD_WAIT`` cycles after the channel's
-last record, when under the bus bound that record has left the queue (see
-"Enable and disable" in the tracking bank chapter). The pacing reads only the channel's own bit in its
-own client's queue, so a slow ring holds up only its own client's channels.
+paces by the channel's bit for its owner the records that do not come
+straight from a correlator result. It holds the next window that cannot
+settle while the bit is high, for at most ``HOLD_MAX`` passes (see "Windows
+that cannot settle" in the tracking bank chapter). It stops a channel that
+has a window outstanding only while the bit is low, or ``RECORD_WAIT``
+cycles after the channel's last record, when under the bus bound that
+record has left the queue (see "Enable and disable" in the tracking bank
+chapter). The pacing reads only the channel's own bit in its own client's
+queue, so a slow ring holds up only its own client's channels.
 The other clients' bursts still delay a record's burst by at most three
 bursts through the round robin. The epochs, windows and records do not
 depend on the bus, except where a stop ends a catch-up or waits for its
@@ -786,9 +787,9 @@ client's queue only while no record of its channel is in that queue. The
 record of a result comes at least a window spacing after the channel's
 previous record, which is longer than a record stays queued under the bound,
 except the result of a window aborted by a stop, which the stop lets in only
-after the channel's previous record has left. A queue
-therefore holds at most one record of each channel, 24 in all, also when
-channels change owner, and no record waits behind more than 23 others.
+after the channel's previous record has left. A queue therefore holds at
+most one record of each channel, 24 in all, also when channels change
+owner, and no record waits behind more than 23 others.
 Records reach the bus in the order the tracking bank emits them, per client.
 
 When a ring is disabled, the DMA issues no new bursts for it, drops and
