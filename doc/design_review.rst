@@ -712,7 +712,7 @@ the window capture were not read.
      - The bank keeps a stop-pending flag per channel, set while a running
        or starting channel has its enable low, and takes the stop when the
        datapath frees. A start waits for it. An assertion bounds the wait
-       at 37,345 cycles.
+       (496,624 cycles since the per-channel pacing, R5-3).
      - Unit test ``track_disable_pulse`` (failed before the fix)
    * - RV3-2
      - A search head found stale while dispatch is busy, with a capture job
