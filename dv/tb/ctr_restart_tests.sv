@@ -1,15 +1,9 @@
 // Restart storm and held hand-off tests, included in ctr_tb
 
-// Slow bus: AWREADY and WREADY high in one cycle of 513 at their own phases, and
-// B responses of the slow client 0 to 2,047 cycles after the last beat
-localparam int unsigned RESTART_READY_PERIOD = 513;
-localparam int unsigned RESTART_AW_PHASE = 0;
-localparam int unsigned RESTART_W_PHASE = 256;
-localparam int unsigned RESTART_B_LATENCY_MAX = 2047;
+// Slow bus of ctr_pacing_tests.sv, with the ready-stall bound and the faster
+// client's ring of these tests
 localparam int unsigned RESTART_READY_BOUND = 512;
-localparam int unsigned RESTART_RING_LOG2 = 12;
 localparam int unsigned RESTART_FAST_RING_LOG2 = 8;
-localparam longint unsigned RESTART_POLL_CYCLES = 1000;
 localparam longint unsigned RESTART_WAIT_LIMIT = 2_000_000;
 
 // Restart storm: 22 channels of the slow client, 2 tracking channels of the fast one
@@ -215,7 +209,7 @@ task automatic storm_round(input string name, input bit odd_only, input bit rest
   note($sformatf("%s: %0d CTRL writes in %0d cycles after an AWREADY pulse", name,
                  (restart ? 2 : 1) * (odd_only ? STORM_CHANNELS / 2 : STORM_CHANNELS),
                  cycle - first));
-  check(cycle - first < RESTART_READY_PERIOD - 1, $sformatf(
+  check(cycle - first < PACING_READY_PERIOD - 1, $sformatf(
         "%s took %0d cycles, longer than one stall", name, cycle - first));
 endtask
 
@@ -231,8 +225,8 @@ task automatic storm_wait_starts(input string name);
       if (storm_starts_seen(n) < storm_starts[n]) seen = 1'b0;
     end
     if (seen || waited >= RESTART_WAIT_LIMIT) break;
-    repeat (RESTART_POLL_CYCLES) @(posedge clk_i);
-    waited += RESTART_POLL_CYCLES;
+    repeat (PACING_POLL_CYCLES) @(posedge clk_i);
+    waited += PACING_POLL_CYCLES;
     if (waited % 50_000 == 0) begin
       note($sformatf("%s: %0d cycles, %0d records written", name, waited,
                      u_scoreboard.okay_count[STORM_CLIENT]));
@@ -387,14 +381,14 @@ task automatic test_pacing_restart_storm();
   check(track_probe_bound, "the tracking bank probe is not bound");
   note($sformatf(
        "slow bus: ready in one cycle of %0d, B up to %0d cycles for client %0d, 0 for client %0d",
-       RESTART_READY_PERIOD, RESTART_B_LATENCY_MAX, STORM_CLIENT, STORM_FAST_CLIENT));
+       PACING_READY_PERIOD, PACING_B_LATENCY_MAX, STORM_CLIENT, STORM_FAST_CLIENT));
   u_apb.write(MGMT_CARRIER_FREQ, CARRIER_FREQ_RESET, PROT_PRIV);
   u_apb.write(slot_quota_addr(STORM_CLIENT), 32'd0, PROT_PRIV);
   u_apb.write(slot_quota_addr(STORM_FAST_CLIENT), 32'd0, PROT_PRIV);
-  configure_ring(STORM_CLIENT, RESTART_RING_LOG2);
+  configure_ring(STORM_CLIENT, PACING_RING_LOG2);
   configure_ring(STORM_FAST_CLIENT, RESTART_FAST_RING_LOG2);
-  u_mem.set_ready_period(RESTART_READY_PERIOD, RESTART_AW_PHASE, RESTART_W_PHASE);
-  u_mem.set_latency_range(STORM_CLIENT, 0, RESTART_B_LATENCY_MAX);
+  u_mem.set_ready_period(PACING_READY_PERIOD, PACING_AW_READY_PHASE, PACING_W_READY_PHASE);
+  u_mem.set_latency_range(STORM_CLIENT, 0, PACING_B_LATENCY_MAX);
   u_mem.set_latency(STORM_FAST_CLIENT, 0);
   start_stream();
   wait_for_sample(64);
@@ -451,8 +445,8 @@ task automatic test_pacing_restart_storm();
       if (storm_updates_since(n, first_update) == 0) opened = 1'b0;
     end
     if (opened) break;
-    repeat (RESTART_POLL_CYCLES) @(posedge clk_i);
-    waited += RESTART_POLL_CYCLES;
+    repeat (PACING_POLL_CYCLES) @(posedge clk_i);
+    waited += PACING_POLL_CYCLES;
   end while (waited < RESTART_WAIT_LIMIT);
   check(opened, $sformatf("not every channel opened a window within %0d cycles of round 2",
                           RESTART_WAIT_LIMIT));
@@ -503,7 +497,7 @@ task automatic test_pacing_restart_storm();
        ));
   check(u_mem.longest_aw_stall <= RESTART_READY_BOUND &&
             u_mem.longest_w_stall <= RESTART_READY_BOUND &&
-            u_mem.longest_b_latency <= RESTART_B_LATENCY_MAX,
+            u_mem.longest_b_latency <= PACING_B_LATENCY_MAX,
         "bus outside the specification's bound");
 
   note("records of every start of the storm channels");
@@ -572,7 +566,7 @@ task automatic test_pacing_handoff_held();
   bursts = COMBINE_EN ? 2 : 1;
 
   note("fill set 0 of each client from a capture job of its channel");
-  configure_ring(HELD_CLIENT, RESTART_RING_LOG2);
+  configure_ring(HELD_CLIENT, PACING_RING_LOG2);
   configure_ring(OTHER_CLIENT, RESTART_FAST_RING_LOG2);
   for (int c = 0; c < NUM_CLIENTS; c++) u_apb.write(slot_quota_addr(c), 32'd0, PROT_PRIV);
   u_apb.write(slot_quota_addr(HELD_CLIENT), 32'd4, PROT_PRIV);
@@ -603,8 +597,8 @@ task automatic test_pacing_handoff_held();
   // Let the engine finish the jobs of the old generation and report them
   waited = 0;
   while (engine_results.size() < engine_jobs.size() && waited < RESTART_WAIT_LIMIT) begin
-    repeat (RESTART_POLL_CYCLES) @(posedge clk_i);
-    waited += RESTART_POLL_CYCLES;
+    repeat (PACING_POLL_CYCLES) @(posedge clk_i);
+    waited += PACING_POLL_CYCLES;
   end
   check(engine_results.size() == engine_jobs.size(), $sformatf(
         "%0d engine jobs and %0d results after the stops", engine_jobs.size(),
@@ -629,9 +623,9 @@ task automatic test_pacing_handoff_held();
                                               OTHER_CHANNEL));
 
   note($sformatf("slow bus for client %0d: ready in one cycle of %0d, B up to %0d cycles",
-                 HELD_CLIENT, RESTART_READY_PERIOD, RESTART_B_LATENCY_MAX));
-  u_mem.set_ready_period(RESTART_READY_PERIOD, RESTART_AW_PHASE, RESTART_W_PHASE);
-  u_mem.set_latency_range(HELD_CLIENT, 0, RESTART_B_LATENCY_MAX);
+                 HELD_CLIENT, PACING_READY_PERIOD, PACING_B_LATENCY_MAX));
+  u_mem.set_ready_period(PACING_READY_PERIOD, PACING_AW_READY_PHASE, PACING_W_READY_PHASE);
+  u_mem.set_latency_range(HELD_CLIENT, 0, PACING_B_LATENCY_MAX);
   u_mem.set_latency(OTHER_CLIENT, 0);
   tail_clearing = 1'b1;
   fork
@@ -711,8 +705,8 @@ task automatic test_pacing_handoff_held();
   // Let the catch-up open its window, then stop the channels and drain
   waited = 0;
   while (storm_updates_since(HELD_CHANNEL, first_update) == 0 && waited < RESTART_WAIT_LIMIT) begin
-    repeat (RESTART_POLL_CYCLES) @(posedge clk_i);
-    waited += RESTART_POLL_CYCLES;
+    repeat (PACING_POLL_CYCLES) @(posedge clk_i);
+    waited += PACING_POLL_CYCLES;
     if (waited % 100_000 == 0) begin
       note($sformatf("catch-up: %0d cycles, %0d records written", waited,
                      u_scoreboard.okay_count[HELD_CLIENT]));
@@ -742,7 +736,7 @@ task automatic test_pacing_handoff_held();
        ));
   check(u_mem.longest_aw_stall <= RESTART_READY_BOUND &&
             u_mem.longest_w_stall <= RESTART_READY_BOUND &&
-            u_mem.longest_b_latency <= RESTART_B_LATENCY_MAX,
+            u_mem.longest_b_latency <= PACING_B_LATENCY_MAX,
         "bus outside the specification's bound");
 
   note("the hand-off beside the held catch-up");
