@@ -8,7 +8,9 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold", "recovery", "removal")
-COUNTS = ("cells", "hold_buffers", "macros", "nets", "unrouted", "drc")
+UNTIMED = ("inputs_without_delay", "outputs_without_delay", "unconstrained_endpoints",
+           "unclocked_registers")
+COUNTS = ("cells", "hold_buffers", "macros", "nets", "unrouted", "drc") + UNTIMED
 
 
 class ReportError(Exception):
@@ -28,8 +30,10 @@ def read_signoff(path):
         if match:
             figures["unit"] = match.group(2)
             continue
-        match = re.fullmatch(r"(\w+) (\d+)", line)
+        match = re.fullmatch(r"(\w+) (\S+)", line)
         if match and match.group(1) in COUNTS:
+            if not match.group(2).isdigit():
+                raise ReportError(f"{path}:{number}: {match.group(1)} not counted: {match.group(2)}")
             figures[match.group(1)] = int(match.group(2))
             continue
         match = re.fullmatch(r"Design area ([\d.]+) u(?:m)?\^2 ([\d.]+)% utilization\.", line)
@@ -97,6 +101,9 @@ def check_unit(root, unit):
         misses.append(f"{figures['unrouted']} unrouted nets")
     if figures["drc"]:
         misses.append(f"{figures['drc']} router DRC violations")
+    for name in UNTIMED:
+        if figures[name]:
+            misses.append(f"{name} {figures[name]}")
     for corner in CORNERS:
         for kind in CHECKS:
             if figures[(corner, kind)] < 0:
@@ -115,15 +122,66 @@ def route_note(root, unit):
     return f" (router left {count} violations)"
 
 
+def strip_comments(text):
+    text = re.sub(r"/\*.*?\*/", " ", text, flags=re.DOTALL)
+    return re.sub(r"//[^\n]*", "", text)
+
+
+def skip_parameters(text, position):
+    """Position after the parameter list that opens at position, or None"""
+    match = re.compile(r"#\s*\(").match(text, position)
+    if not match:
+        return None
+    depth = 1
+    position = match.end()
+    while depth and position < len(text):
+        depth += {"(": 1, ")": -1}.get(text[position], 0)
+        position += 1
+    return position if depth == 0 else None
+
+
+def top_instances(path):
+    """Module and instance names of the ctr_ units instantiated in the top"""
+    if not path.is_file():
+        raise ReportError(f"missing top-level RTL {path}")
+    text = strip_comments(path.read_text())
+    name_pattern = re.compile(r"\s*([A-Za-z_]\w*)\s*(?:\[[^\]]*\]\s*)?\(")
+    instances = []
+    for match in re.finditer(r"\b(ctr_\w+)\s*", text):
+        if re.search(r"\bmodule\s+$", text[:match.start()]):
+            continue
+        position = match.end()
+        if text.startswith("#", position):
+            position = skip_parameters(text, position)
+            if position is None:
+                raise ReportError(f"{path}: unbalanced parameter list after {match.group(1)}")
+        name = name_pattern.match(text, position)
+        if name:
+            instances.append((match.group(1), name.group(1)))
+    if not instances:
+        raise ReportError(f"{path}: no unit instance found")
+    return instances
+
+
+def check_coverage(top, units):
+    """Instances of the top whose module is not among the checked units"""
+    return [f"{module} ({instance})" for module, instance in top_instances(top)
+            if module not in units]
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--root", type=Path, required=True)
+    parser.add_argument("--top", type=Path, required=True,
+                        help="top-level RTL whose units must all be laid out")
+    parser.add_argument("--skip-coverage", action="store_true",
+                        help="the units are a selection, so the top's instances are not checked against them")
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
 
     print(f"{'unit':16} {'cells':>8} {'synth':>8} {'hold':>7} {'area um2':>10} {'macros':>6} "
           f"{'WC setup':>9} {'WC hold':>8} {'BC setup':>9} {'BC hold':>8} "
-          f"{'WC rec':>8} {'WC rem':>7} {'BC rec':>8} {'BC rem':>7} {'DRC':>5} "
+          f"{'WC rec':>8} {'WC rem':>7} {'BC rec':>8} {'BC rem':>7} {'DRC':>5} {'untimed':>7} "
           f"{'equiv':>5} {'layout s':>8} {'RTL':>10}  result")
     failed = 0
     for unit in args.units:
@@ -141,9 +199,24 @@ def main():
               f"{figures[('BC', 'setup')]:>9.1f} {figures[('BC', 'hold')]:>8.1f} "
               f"{figures[('WC', 'recovery')]:>8.1f} {figures[('WC', 'removal')]:>7.1f} "
               f"{figures[('BC', 'recovery')]:>8.1f} {figures[('BC', 'removal')]:>7.1f} "
-              f"{figures['drc']:>5} {equivalence:>5} {figures['layout_seconds']:>8} "
+              f"{figures['drc']:>5} {sum(figures[name] for name in UNTIMED):>7} "
+              f"{equivalence:>5} {figures['layout_seconds']:>8} "
               f"{figures['rtl_commit']:>10}  {result}")
     print(f"pnr: {len(args.units) - failed} of {len(args.units)} units pass")
+
+    if args.skip_coverage:
+        print(f"pnr: coverage of {args.top} skipped, because only {' '.join(args.units)} "
+              f"{'was' if len(args.units) == 1 else 'were'} named")
+        return 1 if failed else 0
+    try:
+        uncovered = check_coverage(args.top, set(args.units))
+    except ReportError as error:
+        print(f"pnr: coverage FAIL: {error}")
+        return 1
+    if uncovered:
+        print(f"pnr: coverage FAIL: not among the units checked: {', '.join(uncovered)}")
+        return 1
+    print(f"pnr: coverage PASS: every unit instance of {args.top} is among the units checked")
     return 1 if failed else 0
 
 

@@ -54,6 +54,155 @@ if {![file exists $drc_path]} {
   close $handle
 }
 
+# Record the port delays of one set_input_delay or set_output_delay line
+# Each port gets the halves (min or max, rise or fall) that the line sets.
+proc record_port_delay {command args} {
+  set halves {}
+  set values {}
+  for {set index 0} {$index < [llength $args]} {incr index} {
+    set word [lindex $args $index]
+    if {$word in {-clock -reference_pin}} {
+      incr index
+    } elseif {$word in {-min -max -rise -fall}} {
+      lappend halves $word
+    } elseif {[string is double -strict $word] || ![string match -* $word]} {
+      lappend values $word
+    }
+  }
+  set min_max [lsearch -all -inline -regexp $halves {^-(min|max)$}]
+  if {$min_max eq {}} {
+    set min_max {-min -max}
+  }
+  set rise_fall [lsearch -all -inline -regexp $halves {^-(rise|fall)$}]
+  if {$rise_fall eq {}} {
+    set rise_fall {-rise -fall}
+  }
+  foreach port [lindex $values end] {
+    foreach limit $min_max {
+      foreach edge $rise_fall {
+        dict set ::port_delays $command $port "$limit $edge" 1
+      }
+    }
+  }
+}
+
+# Read the port delays back from the constraints in force
+# They are written out and run in a safe interpreter, so that a port with
+# only one half of its delays is found with any timer, also one whose
+# check_setup accepts a single delay as enough.
+proc read_port_delays {} {
+  set written $::env(REPORTS_DIR)/signoff_constraints.sdc
+  write_sdc -no_timestamp $written
+  set ::port_delays [dict create set_input_delay {} set_output_delay {}]
+  set reader [interp create -safe]
+  foreach command {set_input_delay set_output_delay} {
+    interp alias $reader $command {} record_port_delay $command
+  }
+  $reader eval {
+    proc get_ports args {
+      return [lindex [lsearch -all -inline -not $args -*] end]
+    }
+    proc unknown args {}
+  }
+  set handle [open $written r]
+  $reader eval [read $handle]
+  close $handle
+  interp delete $reader
+}
+
+# List the data ports of one direction that lack a max or a min delay
+proc ports_without_delay {direction} {
+  set clock_sources {}
+  foreach clock [all_clocks] {
+    foreach source [get_property $clock sources] {
+      lappend clock_sources [get_full_name $source]
+    }
+  }
+  if {$direction eq "input"} {
+    set ports [all_inputs]
+    set command set_input_delay
+  } else {
+    set ports [all_outputs]
+    set command set_output_delay
+  }
+  set missing {}
+  foreach port $ports {
+    set name [get_full_name $port]
+    if {$name in $clock_sources} {
+      continue
+    }
+    foreach half {{-max -rise} {-max -fall} {-min -rise} {-min -fall}} {
+      if {![dict exists $::port_delays $command $name $half]} {
+        lappend missing $name
+        break
+      }
+    }
+  }
+  return $missing
+}
+
+# List what one check_setup option finds
+# A line that is neither the count, a listed name nor a tool message makes
+# the result unreadable, and the count is then written as such.
+proc setup_check_offenders {option} {
+  set listing $::env(REPORTS_DIR)/signoff_check_setup.txt
+  check_setup -verbose $option > $listing
+  set handle [open $listing r]
+  set lines [split [read $handle] "\n"]
+  close $handle
+  file delete $listing
+  set count 0
+  set names {}
+  foreach line $lines {
+    if {[regexp {^Warning: There (?:is|are) ([0-9]+) } $line -> found]} {
+      incr count $found
+    } elseif {[regexp {^\s+(\S+)$} $line -> name]} {
+      lappend names $name
+    } elseif {[string trim $line] ne "" && ![regexp {^\[(INFO|WARNING) } $line]} {
+      error "check_setup $option: cannot read: $line"
+    }
+  }
+  if {$count != [llength $names]} {
+    error "check_setup $option: $count found but [llength $names] listed"
+  }
+  return $names
+}
+
+# Find the ports, end points and registers that are not timed
+# The constraints hold for both corners alike, so each count is taken once.
+# Ports are taken from the written constraints and from check_setup together.
+set untimed [dict create]
+set unreadable {}
+set delays_read [expr {![catch read_port_delays message]}]
+if {!$delays_read} {
+  puts "signoff: constraints: $message"
+}
+foreach {label direction option} {
+  inputs_without_delay input -no_input_delay
+  outputs_without_delay output -no_output_delay
+} {
+  if {!$delays_read || [catch {
+    set names [lsort -unique [concat [ports_without_delay $direction] \
+                                [setup_check_offenders $option]]]
+  } message]} {
+    puts "signoff: $label: $message"
+    lappend unreadable $label
+    set names {}
+  }
+  dict set untimed $label $names
+}
+foreach {label option} {
+  unconstrained_endpoints -unconstrained_endpoints
+  unclocked_registers -no_clock
+} {
+  if {[catch {setup_check_offenders $option} names]} {
+    puts "signoff: $label: $names"
+    lappend unreadable $label
+    set names {}
+  }
+  dict set untimed $label $names
+}
+
 # Write the totals
 set handle [open $report_path w]
 puts $handle "unit $::env(DESIGN_NAME)"
@@ -63,6 +212,30 @@ puts $handle "hold_buffers $hold_buffers"
 puts $handle "nets $nets"
 puts $handle "unrouted $unrouted"
 puts $handle "drc $drc"
+dict for {label names} $untimed {
+  if {$label in $unreadable} {
+    puts $handle "$label unreadable"
+  } else {
+    puts $handle "$label [llength $names]"
+  }
+}
+close $handle
+
+# Name the first untimed ports, end points and registers of each kind
+set handle [open $::env(REPORTS_DIR)/signoff_untimed.rpt w]
+dict for {label names} $untimed {
+  if {$label in $unreadable} {
+    puts $handle "$label: not read, see the final report log"
+    continue
+  }
+  puts $handle "$label: [llength $names]"
+  foreach name [lrange $names 0 19] {
+    puts $handle "  $name"
+  }
+  if {[llength $names] > 20} {
+    puts $handle "  and [expr {[llength $names] - 20}] more"
+  }
+}
 close $handle
 
 # Append area and the worst slack at each corner
