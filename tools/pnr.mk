@@ -33,17 +33,20 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   $(addprefix pnr-layout-,$(PNR_UNITS)) $(addprefix pnr-eq-,$(PNR_UNITS)) $(addprefix pnr-tidy-,$(PNR_UNITS)) \
   pnr-check
 
-# Every unit in turn, then the pass check over all of them
+# Every unit in turn, then the pass check over all of them. The check also
+# fails unless every unit instance of the top is among them, which it skips
+# when UNIT names the units.
 pnr:
 	@failed=0; \
 	for unit in $(if $(UNIT),$(UNIT),$(PNR_UNITS)); do \
 	  $(MAKE) --no-print-directory pnr-unit-$$unit || failed=1; \
 	done; \
-	$(MAKE) --no-print-directory pnr-check UNIT="$(if $(UNIT),$(UNIT),$(PNR_UNITS))" || failed=1; \
+	$(MAKE) --no-print-directory pnr-check || failed=1; \
 	exit $$failed
 
 pnr-check:
-	$(PYTHON) $(PNR_CHECK) --root $(PNR_ROOT) $(if $(UNIT),$(UNIT),$(PNR_UNITS))
+	$(PYTHON) $(PNR_CHECK) --root $(PNR_ROOT) --top rtl/$(TOP).sv $(if $(UNIT),--skip-coverage) \
+	  $(if $(UNIT),$(UNIT),$(PNR_UNITS))
 
 $(addprefix pnr-unit-,$(PNR_UNITS)): pnr-unit-%:
 	$(MAKE) --no-print-directory pnr-synth-$*
