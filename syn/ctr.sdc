@@ -107,7 +107,7 @@ set block_input_min 50
 set block_output_max 600
 set block_output_min 50
 set block_port_names {
-  s_axis_tvalid_i s_axis_tready_o s_axis_tdata_i
+  s_axis_tvalid_i s_axis_tready_o s_axis_tdata_i pps_i
   psel_i penable_i pwrite_i paddr_i pwdata_i pstrb_i pprot_i prdata_o pready_o pslverr_o
   m_axi_* irq_client_o irq_mgmt_o
 }
@@ -129,13 +129,12 @@ foreach {boundary time ends} $handover_times {
 }
 
 # Sort the data ports by budget
-# The reset is set apart below, and pps_i is asynchronous and enters through
-# the synchronizer wrapper.
+# The reset is set apart below.
 set input_groups [dict create]
 set output_groups [dict create]
 foreach port [all_inputs] {
   set name [get_name $port]
-  if {$name in {clk_i rst_ni pps_i}} {
+  if {$name in {clk_i rst_ni}} {
     continue
   }
   regsub {\[[0-9]+\]$} $name {} name
@@ -195,8 +194,6 @@ set_input_delay -max $block_input_max -clock clk_ports [get_ports rst_ni]
 set_input_delay -min $block_input_min -clock clk_ports [get_ports rst_ni]
 set_false_path -from [get_ports rst_ni]
 
-# The synchronizer's first flop samples pps_i at any time. Units built on
-# their own have no pps_i, so the exception is set only where the port exists.
-if {[llength [get_ports -quiet pps_i]] > 0} {
-  set_false_path -from [get_ports pps_i]
-}
+# pps_i is asynchronous to clk_i and enters through a two-register
+# synchronizer. It takes the budget of a block input with no exception, which
+# bounds the wire to the synchronizer's first register as a data port's.
