@@ -64,4 +64,5 @@ rtl/ctr_regs_client.sv
 rtl/ctr_regs_mgmt.sv
 rtl/ctr_regs_pages.sv
 rtl/ctr_regs.sv
+rtl/ctr_abort_merge.sv
 rtl/ctr_top.sv

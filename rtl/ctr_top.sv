@@ -1,7 +1,5 @@
 // Cetara-NAV top level
 
-`include "ctr_assert.svh"
-
 module ctr_top
   import ctr_pkg::*;
   import ctr_sched_pkg::*;
@@ -220,67 +218,20 @@ module ctr_top
       .slot_settled_o    (slot_settled)
   );
 
-  // Merge the aborts, tracking first
-  // A scheduler abort that meets a tracking abort is held, one flag per
-  // acquisition slot, and sent in the next cycle without a tracking abort,
-  // lowest slot first. A held abort is dropped when the slot opens its next
-  // window, because its old window has closed by then and a late abort would
-  // hit the new one.
-  localparam int unsigned ABORT_HOLD_MAX = NUM_CHANNELS + 2 * NUM_ACQ_SLOTS;
-
-  logic      [NUM_ACQ_SLOTS-1:0] abort_held_q;
-  logic      [NUM_ACQ_SLOTS-1:0] abort_wanted;
-  logic      [NUM_ACQ_SLOTS-1:0] abort_sent;
-  logic      [NUM_ACQ_SLOTS-1:0] abort_opened;
-  acq_slot_t                     abort_pick;
-  logic                          abort_pick_valid;
-  acq_slot_t                     acq_abort_index;
-  acq_slot_t                     acq_open_index;
-
-  assign acq_abort_index = acq_slot_t'(acq_abort_slot - slot_t'(FIRST_ACQ_SLOT));
-  assign acq_open_index  = acq_slot_t'(acq_open.slot - slot_t'(FIRST_ACQ_SLOT));
-
-  always_comb begin
-    abort_opened = '0;
-    if (acq_open_valid && acq_open_ready) begin
-      abort_opened[acq_open_index] = 1'b1;
-    end
-    abort_wanted = abort_held_q;
-    if (acq_abort_valid) begin
-      abort_wanted[acq_abort_index] = 1'b1;
-    end
-    abort_wanted = abort_wanted & ~abort_opened;
-  end
-
-  // Pick the lowest wanted slot
-  always_comb begin
-    abort_pick = '0;
-    abort_pick_valid = 1'b0;
-    for (int s = NUM_ACQ_SLOTS - 1; s >= 0; s--) begin
-      if (abort_wanted[s]) begin
-        abort_pick = acq_slot_t'(s);
-        abort_pick_valid = 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    abort_sent = '0;
-    if (!trk_abort_valid && abort_pick_valid) begin
-      abort_sent[abort_pick] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      abort_held_q <= '0;
-    end else begin
-      abort_held_q <= abort_wanted & ~abort_sent;
-    end
-  end
-
-  assign abort_valid = trk_abort_valid || abort_pick_valid;
-  assign abort_slot  = trk_abort_valid ? trk_abort_slot : slot_t'(FIRST_ACQ_SLOT) + slot_t'(abort_pick);
+  // Abort merge, tracking first
+  ctr_abort_merge u_abort_merge (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .trk_abort_valid_i(trk_abort_valid),
+      .trk_abort_slot_i (trk_abort_slot),
+      .acq_abort_valid_i(acq_abort_valid),
+      .acq_abort_slot_i (acq_abort_slot),
+      .acq_open_valid_i (acq_open_valid),
+      .acq_open_ready_i (acq_open_ready),
+      .acq_open_slot_i  (acq_open.slot),
+      .abort_valid_o    (abort_valid),
+      .abort_slot_o     (abort_slot)
+  );
 
   // Window capture and window queue
   ctr_wcapture u_wcapture (
@@ -585,17 +536,5 @@ module ctr_top
       .irq_client_o       (irq_client_o),
       .irq_mgmt_o         (irq_mgmt_o)
   );
-
-  // Check the abort merge
-  // verilator lint_off SYNCASYNCNET
-  `CTR_ASSERT(TrackingAbortPasses, trk_abort_valid |-> abort_valid && abort_slot == trk_abort_slot)
-  `CTR_ASSERT(SchedulerAbortsAcquisitionSlots,
-              acq_abort_valid |-> acq_abort_slot >= slot_t'(FIRST_ACQ_SLOT))
-  `CTR_ASSERT(SchedulerOpensAcquisitionSlots,
-              acq_open_valid |-> acq_open.slot >= slot_t'(FIRST_ACQ_SLOT))
-  for (genvar s = 0; s < NUM_ACQ_SLOTS; s++) begin : g_abort_check
-    `CTR_ASSERT(HeldAbortServed, abort_held_q[s] |-> ##[0:ABORT_HOLD_MAX] !abort_held_q[s])
-  end
-  // verilator lint_on SYNCASYNCNET
 
 endmodule

@@ -1,0 +1,110 @@
+// Window abort merge
+
+`include "ctr_assert.svh"
+
+module ctr_abort_merge
+  import ctr_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Tracking bank abort
+    input logic  trk_abort_valid_i,
+    input slot_t trk_abort_slot_i,
+
+    // Scheduler abort of an acquisition slot
+    input logic  acq_abort_valid_i,
+    input slot_t acq_abort_slot_i,
+
+    // Scheduler open of an acquisition window
+    input logic  acq_open_valid_i,
+    input logic  acq_open_ready_i,
+    input slot_t acq_open_slot_i,
+
+    // Abort to the window capture
+    output logic  abort_valid_o,
+    output slot_t abort_slot_o
+);
+
+  // A scheduler abort that meets a tracking abort is held, one flag per
+  // acquisition slot, and sent in the next cycle without a tracking abort,
+  // lowest slot first. A held abort is dropped when the slot opens its next
+  // window, because its old window has closed by then and a late abort would
+  // hit the new one.
+  localparam int unsigned ABORT_HOLD_MAX = NUM_CHANNELS + 2 * NUM_ACQ_SLOTS;
+
+  typedef logic [$clog2(NUM_ACQ_SLOTS)-1:0] index_t;
+
+  logic   [NUM_ACQ_SLOTS-1:0] held_q;
+  logic   [NUM_ACQ_SLOTS-1:0] wanted;
+  logic   [NUM_ACQ_SLOTS-1:0] sent;
+  logic   [NUM_ACQ_SLOTS-1:0] opened;
+  index_t                     pick;
+  logic                       pick_valid;
+  index_t                     abort_index;
+  index_t                     open_index;
+
+  // Collect the wanted aborts
+  assign abort_index = index_t'(acq_abort_slot_i - slot_t'(FIRST_ACQ_SLOT));
+  assign open_index  = index_t'(acq_open_slot_i - slot_t'(FIRST_ACQ_SLOT));
+
+  always_comb begin
+    opened = '0;
+    if (acq_open_valid_i && acq_open_ready_i) begin
+      opened[open_index] = 1'b1;
+    end
+    wanted = held_q;
+    if (acq_abort_valid_i) begin
+      wanted[abort_index] = 1'b1;
+    end
+    wanted = wanted & ~opened;
+  end
+
+  // Pick the lowest wanted slot
+  always_comb begin
+    pick = '0;
+    pick_valid = 1'b0;
+    for (int s = NUM_ACQ_SLOTS - 1; s >= 0; s--) begin
+      if (wanted[s]) begin
+        pick = index_t'(s);
+        pick_valid = 1'b1;
+      end
+    end
+  end
+
+  // Hold what a tracking abort kept back
+  always_comb begin
+    sent = '0;
+    if (!trk_abort_valid_i && pick_valid) begin
+      sent[pick] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else begin
+      held_q <= wanted & ~sent;
+    end
+  end
+
+  // Send the tracking abort first
+  assign abort_valid_o = trk_abort_valid_i || pick_valid;
+  assign abort_slot_o  = trk_abort_valid_i ? trk_abort_slot_i :
+      slot_t'(FIRST_ACQ_SLOT) + slot_t'(pick);
+
+  // Waive the reset warning of the assertions, whose disable clause samples the
+  // asynchronous reset
+  // verilator lint_off SYNCASYNCNET
+  `CTR_ASSERT(TrackingAbortPasses,
+              trk_abort_valid_i |-> abort_valid_o && abort_slot_o == trk_abort_slot_i)
+  `CTR_ASSERT(SchedulerAbortsAcquisitionSlots,
+              acq_abort_valid_i |-> acq_abort_slot_i >= slot_t'(FIRST_ACQ_SLOT))
+  `CTR_ASSERT(SchedulerOpensAcquisitionSlots,
+              acq_open_valid_i |-> acq_open_slot_i >= slot_t'(FIRST_ACQ_SLOT))
+  for (genvar s = 0; s < NUM_ACQ_SLOTS; s++) begin : g_held_check
+    `CTR_ASSERT(HeldAbortServed, held_q[s] |-> ##[0:ABORT_HOLD_MAX] !held_q[s])
+  end
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
