@@ -242,7 +242,7 @@ SYNTH_SDC = syn/ctr.sdc
 SYNTH_DEFINES = CTR_RAM_MACROS
 SYNTH_LIST ?= $(RTL_F)
 SYNTH_UNITS = ctr_ingest ctr_channelizer ctr_correlator ctr_track ctr_acq_engine \
-  ctr_scheduler ctr_dma ctr_regs ctr_wcapture ctr_wmem
+  ctr_scheduler ctr_dma ctr_regs ctr_wcapture ctr_wmem ctr_bufpool ctr_abort_merge
 # Modules that the whole-design build keeps, each built alone with its ports
 # and then timed in the whole. None by default: with the units kept, the
 # paths across their ports failed (tools/README.rst).
