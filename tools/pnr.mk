@@ -20,6 +20,8 @@ PNR_PARAMS_ctr_dma ?=
 PNR_PARAMS_ctr_regs ?=
 PNR_PARAMS_ctr_wcapture ?=
 PNR_PARAMS_ctr_wmem ?=
+PNR_PARAMS_ctr_bufpool ?=
+PNR_PARAMS_ctr_abort_merge ?=
 
 # Flow folders of one unit: $(call PNR_RESULTS,unit)
 PNR_RESULTS = $(PNR_ROOT)/$(1)/results/asap7/$(1)/base
