@@ -34,43 +34,66 @@ module ctr_abort_merge
   localparam int unsigned ABORT_HOLD_MAX = NUM_CHANNELS + 2 * NUM_ACQ_SLOTS;
 
   typedef logic [$clog2(NUM_ACQ_SLOTS)-1:0] index_t;
+  typedef logic [NUM_ACQ_SLOTS-1:0] acq_mask_t;
 
-  logic   [NUM_ACQ_SLOTS-1:0] held_q;
-  logic   [NUM_ACQ_SLOTS-1:0] wanted;
-  logic   [NUM_ACQ_SLOTS-1:0] sent;
-  logic   [NUM_ACQ_SLOTS-1:0] opened;
-  index_t                     pick;
-  logic                       pick_valid;
-  index_t                     abort_index;
-  index_t                     open_index;
+  acq_mask_t held_q;
+  acq_mask_t requested;
+  acq_mask_t requested_open;
+  acq_mask_t wanted;
+  acq_mask_t sent;
+  index_t    abort_index;
+  index_t    open_index;
+  logic      open_fire;
+  index_t    pick_kept;
+  index_t    pick_open;
+  index_t    pick_ready;
+  logic      found_kept;
+  logic      found_open;
+  logic      found_ready;
+  index_t    pick;
+  logic      pick_valid;
+  slot_t     slot_kept;
+  slot_t     slot_ready;
+
+  // Lowest set flag of a mask
+  function automatic index_t lowest(input acq_mask_t mask);
+    index_t index;
+    index = '0;
+    for (int s = NUM_ACQ_SLOTS - 1; s >= 0; s--) begin
+      if (mask[s]) begin
+        index = index_t'(s);
+      end
+    end
+    return index;
+  endfunction
 
   // Collect the wanted aborts
   assign abort_index = index_t'(acq_abort_slot_i - slot_t'(FIRST_ACQ_SLOT));
   assign open_index  = index_t'(acq_open_slot_i - slot_t'(FIRST_ACQ_SLOT));
+  assign open_fire   = acq_open_valid_i && acq_open_ready_i;
 
   always_comb begin
-    opened = '0;
-    if (acq_open_valid_i && acq_open_ready_i) begin
-      opened[open_index] = 1'b1;
-    end
-    wanted = held_q;
+    requested = held_q;
     if (acq_abort_valid_i) begin
-      wanted[abort_index] = 1'b1;
+      requested[abort_index] = 1'b1;
     end
-    wanted = wanted & ~opened;
+    requested_open = requested;
+    requested_open[open_index] = 1'b0;
+    wanted = open_fire ? requested_open : requested;
   end
 
   // Pick the lowest wanted slot
-  always_comb begin
-    pick = '0;
-    pick_valid = 1'b0;
-    for (int s = NUM_ACQ_SLOTS - 1; s >= 0; s--) begin
-      if (wanted[s]) begin
-        pick = index_t'(s);
-        pick_valid = 1'b1;
-      end
-    end
-  end
+  // The window capture's ready arrives last and leaves 151 ps to
+  // abort_slot_o. Everything is therefore formed for both values of
+  // acq_open_ready_i, which selects at the end.
+  assign pick_kept   = lowest(requested);
+  assign pick_open   = lowest(requested_open);
+  assign found_kept  = requested != '0;
+  assign found_open  = requested_open != '0;
+  assign pick_ready  = acq_open_valid_i ? pick_open : pick_kept;
+  assign found_ready = acq_open_valid_i ? found_open : found_kept;
+  assign pick        = acq_open_ready_i ? pick_ready : pick_kept;
+  assign pick_valid  = acq_open_ready_i ? found_ready : found_kept;
 
   // Hold what a tracking abort kept back
   always_comb begin
@@ -89,9 +112,13 @@ module ctr_abort_merge
   end
 
   // Send the tracking abort first
+  assign slot_kept = trk_abort_valid_i ? trk_abort_slot_i :
+      slot_t'(FIRST_ACQ_SLOT) + slot_t'(pick_kept);
+  assign slot_ready = trk_abort_valid_i ? trk_abort_slot_i :
+      slot_t'(FIRST_ACQ_SLOT) + slot_t'(pick_ready);
+
   assign abort_valid_o = trk_abort_valid_i || pick_valid;
-  assign abort_slot_o  = trk_abort_valid_i ? trk_abort_slot_i :
-      slot_t'(FIRST_ACQ_SLOT) + slot_t'(pick);
+  assign abort_slot_o = acq_open_ready_i ? slot_ready : slot_kept;
 
   // Waive the reset warning of the assertions, whose disable clause samples the
   // asynchronous reset
