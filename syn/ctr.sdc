@@ -51,18 +51,23 @@ set default_handover [expr {($clock_period - $clock_uncertainty - $boundary_wire
 # ps, the driving unit's output and the receiving units' inputs. Where a
 # unit passes a boundary on to another through logic alone (a ready that
 # follows a valid, for example), the later boundary's time lies past the
-# earlier one's by the wire and that logic. The abort merge of the top level
-# lies in no unit, and 150 ps are allowed for it between the times of its
-# inputs and of abort_valid and abort_slot. Each time splits in halves the
+# earlier one's by the wire and that logic. Each time splits in halves the
 # slack that the port paths of the units on both sides leave, taken from
 # the units' layouts where they exist or else from their synthesized
 # netlists, with a tenth and 15 ps added to every synthesized figure and
-# 15 ps to every laid-out one.
+# 15 ps to every laid-out one. The abort merge (ctr_abort_merge) passes its
+# inputs to abort_valid and abort_slot through logic alone. Those two times
+# date from when the merge lay in no unit and had 150 ps after the wire from
+# its latest input, acq_open_ready, and they are kept. The merge therefore
+# has 151 ps from acq_open_ready_i to abort_slot_o and 367 ps to
+# abort_valid_o. A boundary that is not listed, such as the buffer pool's
+# reservation, grant, free and in-use ports, takes the default time on both
+# sides.
 set handover_times {
-  abort_slot 1589 {{ctr_wcapture abort_slot_i}}
-  abort_valid 1805 {{ctr_wcapture abort_valid_i}}
-  acq_open 902 {{ctr_scheduler open_o} {ctr_wcapture acq_open_i}}
-  acq_open_ready 1288 {{ctr_wcapture acq_open_ready_o} {ctr_scheduler open_ready_i}}
+  abort_slot 1589 {{ctr_abort_merge abort_slot_o} {ctr_wcapture abort_slot_i}}
+  abort_valid 1805 {{ctr_abort_merge abort_valid_o} {ctr_wcapture abort_valid_i}}
+  acq_open 902 {{ctr_scheduler open_o} {ctr_wcapture acq_open_i} {ctr_abort_merge acq_open_slot_i}}
+  acq_open_ready 1288 {{ctr_wcapture acq_open_ready_o} {ctr_scheduler open_ready_i} {ctr_abort_merge acq_open_ready_i}}
   acq_update_valid 1536 {{ctr_scheduler update_valid_o} {ctr_channelizer acq_update_valid_i}}
   buf_quota 625 {{ctr_regs buf_quota_o} {ctr_bufpool quota_i}}
   carrier_freq 502 {{ctr_regs carrier_freq_o} {ctr_track carrier_freq_i} {ctr_acq_engine carrier_freq_i}}
