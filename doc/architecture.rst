@@ -32,6 +32,8 @@ window opened.
 Units
 -----
 
+The top level (``ctr_top``) holds these units and the wiring between them.
+
 .. list-table::
    :header-rows: 1
 
@@ -47,6 +49,8 @@ Units
      - Window memory SRAM and its port arbiter
    * - ``ctr_bufpool``
      - Snapshot buffer pool with per-client quotas
+   * - ``ctr_abort_merge``
+     - Merge of the tracking and scheduler window aborts
    * - ``ctr_correlator``
      - Fine correlation of tracking windows and verification jobs
    * - ``ctr_track``
@@ -114,7 +118,11 @@ window counts its samples and writes nothing. The window closes when sample
 ``nco`` is the NCO latch of sample 0. ``close_time`` is ``nco.sample_time`` of
 the last sample. ``unsettled`` is set when the slot was not settled at
 sample 0. An abort closes the slot's armed window at once with ``aborted``
-set.
+set. The tracking bank aborts slots 0 to 23 and the scheduler slots 24 to
+31, and ``ctr_abort_merge`` passes both to the capture. A tracking abort
+passes in its own cycle. A scheduler abort that meets one is held for its
+slot and sent in a later cycle without a tracking abort, unless the slot
+opens a new window first.
 
 Close events of slots 0 to 23 leave on the tracking stream in order of
 ``close_time``, and in channel order among equal close times. Snapshot closes

@@ -22,7 +22,7 @@ capture, the correlator and the acquisition engine share.
      - ``window_desc_t`` of a window to arm
    * - ``abort_valid_i``, ``abort_slot_i``
      - always accepted
-     - Slot whose armed window closes at once
+     - Slot whose armed window closes at once, from the abort merge
    * - ``dec_valid_i``, ``dec_i``
      - always accepted
      - One ``dec_sample_t`` per lane and cycle at most
@@ -180,6 +180,64 @@ in the close order like any other. A window aborted before sample 0 has
 ``first_time``, ``nco`` and ``unsettled`` zero. An abort of a slot without an
 armed window is ignored, as is an abort in the cycle that a window of the
 slot is opened.
+
+Abort merge
+~~~~~~~~~~~
+
+The tracking bank aborts windows of slots 0 to 23 and the scheduler those of
+slots 24 to 31. The abort merge (``ctr_abort_merge``) puts both onto
+``abort_valid_i`` and ``abort_slot_i``, tracking aborts first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 52
+
+   * - Port
+     - Dir
+     - Description
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - Clock and active-low asynchronous reset
+   * - ``trk_abort_valid_i``, ``trk_abort_slot_i``
+     - in
+     - Tracking bank's abort, always passed on in the same cycle
+   * - ``acq_abort_valid_i``, ``acq_abort_slot_i``
+     - in
+     - Scheduler's abort of an acquisition slot (slot at least
+       ``FIRST_ACQ_SLOT``)
+   * - ``acq_open_valid_i``, ``acq_open_ready_i``, ``acq_open_slot_i``
+     - in
+     - Scheduler's open of an acquisition window on ``acq_open``, taken when
+       valid and ready
+   * - ``abort_valid_o``, ``abort_slot_o``
+     - out
+     - Abort to the window capture
+
+The outputs are combinational from the inputs and the held flags, with no
+added cycle. The merge behaves as follows.
+
+* A tracking abort (``trk_abort_valid_i``) is passed on in the same cycle:
+  ``abort_valid_o`` = 1 and ``abort_slot_o`` = ``trk_abort_slot_i``.
+* The merge keeps one held flag per acquisition slot (``NUM_ACQ_SLOTS``
+  flags, slot index = slot - ``FIRST_ACQ_SLOT``), reset to 0.
+* In each cycle the wanted set is the held flags, plus the slot of
+  ``acq_abort_slot_i`` if ``acq_abort_valid_i`` is high, minus the slot
+  opened in this cycle. An open taken in the cycle (``acq_open_valid_i`` and
+  ``acq_open_ready_i``) clears the flag of ``acq_open_slot_i``, also for an
+  abort of that slot that arrives in the same cycle.
+* Without a tracking abort, the lowest wanted slot is sent:
+  ``abort_valid_o`` = 1, ``abort_slot_o`` = ``FIRST_ACQ_SLOT`` + lowest
+  wanted index, and its flag is not held on. With a tracking abort, no
+  acquisition abort is sent in that cycle.
+* The held flags of the next cycle are the wanted set minus the slot sent.
+* ``abort_valid_o`` = ``trk_abort_valid_i`` or some slot wanted.
+
+A held abort is dropped when its slot opens a new window, because the old
+window has closed by then and a late abort would close the new one.
+Assertions in the module check that a tracking abort passes unchanged, that
+scheduler aborts and opens name acquisition slots only, and that a held flag
+is served within ``ABORT_HOLD_MAX`` = ``NUM_CHANNELS`` + 2 ×
+``NUM_ACQ_SLOTS`` (40) cycles.
 
 Unsettled windows
 ~~~~~~~~~~~~~~~~~
