@@ -40,6 +40,8 @@ module ctr_acq_combine
 );
 
   localparam int unsigned CELL_W = 32;
+  localparam int unsigned SLICE_W = 8;
+  localparam int unsigned SLICES = CELL_W / SLICE_W;
   localparam int unsigned ACC_W = 30;
   localparam int unsigned SHIFT_W = 14;
   localparam int unsigned SLOT_W = 7;
@@ -54,8 +56,8 @@ module ctr_acq_combine
   localparam int unsigned P_SLOT = 3;
   localparam int unsigned P_WINDOW = P_SLOT + 2;
   localparam int unsigned P_TERM = P_WINDOW + 1;
-  localparam int unsigned P_PAIR = P_TERM + 1;
-  localparam int unsigned P_TOTAL = P_PAIR + 1;
+  localparam int unsigned P_COMPRESS = P_TERM + 1;
+  localparam int unsigned P_TOTAL = P_COMPRESS + 1;
   localparam int unsigned P_OUT = P_TOTAL + TREE_LEVELS + 1;
 
   // Entries left at each level of the maximum tree
@@ -295,24 +297,61 @@ module ctr_acq_combine
     end
   end
 
-  // Sum the bursts in two steps
-  logic [CELL_W:0] pair_sum[2][MAX_HYPOTHESES];
-  logic [CELL_W:0] total_sum[MAX_HYPOTHESES];
-  logic [CELL_W-1:0] pair_q[2][MAX_HYPOTHESES];
+  // Compress the four bursts and add the two rows in slices
+  // No carry crosses a slice here, and the next stage only passes the
+  // slice carries up, so that no stage holds a carry chain across the word
+  // whatever adder synthesis builds. Like the total, the rows wrap at 2^32.
+  logic [ CELL_W-1:0] partial_sum  [MAX_HYPOTHESES];
+  logic [ CELL_W-1:0] partial_carry[MAX_HYPOTHESES];
+  logic [ CELL_W-1:0] sum_row      [MAX_HYPOTHESES];
+  logic [ CELL_W-1:0] carry_row    [MAX_HYPOTHESES];
+  logic [  SLICE_W:0] slice_sum    [MAX_HYPOTHESES] [SLICES];
+  logic [SLICE_W-1:0] slice_q      [MAX_HYPOTHESES] [SLICES];
+  logic [ SLICES-2:0] slice_carry_q[MAX_HYPOTHESES];
 
   always_comb begin
     for (int leaf = 0; leaf < MAX_HYPOTHESES; leaf++) begin
-      pair_sum[0][leaf] = {1'b0, term_q[0][leaf]} + {1'b0, term_q[1][leaf]};
-      pair_sum[1][leaf] = {1'b0, term_q[2][leaf]} + {1'b0, term_q[3][leaf]};
-      total_sum[leaf]   = {1'b0, pair_q[0][leaf]} + {1'b0, pair_q[1][leaf]};
+      partial_sum[leaf] = term_q[0][leaf] ^ term_q[1][leaf] ^ term_q[2][leaf];
+      partial_carry[leaf] = ((term_q[0][leaf] & term_q[1][leaf]) |
+                             (term_q[0][leaf] & term_q[2][leaf]) |
+                             (term_q[1][leaf] & term_q[2][leaf])) << 1;
+      sum_row[leaf] = partial_sum[leaf] ^ partial_carry[leaf] ^ term_q[3][leaf];
+      carry_row[leaf] = ((partial_sum[leaf] & partial_carry[leaf]) |
+                         (partial_sum[leaf] & term_q[3][leaf]) |
+                         (partial_carry[leaf] & term_q[3][leaf])) << 1;
+      for (int s = 0; s < SLICES; s++) begin
+        slice_sum[leaf][s] = (SLICE_W + 1)'(sum_row[leaf][s*SLICE_W+:SLICE_W]) +
+            (SLICE_W + 1)'(carry_row[leaf][s*SLICE_W+:SLICE_W]);
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[P_PAIR-1]) begin
+    if (valid_q[P_COMPRESS-1]) begin
       for (int leaf = 0; leaf < MAX_HYPOTHESES; leaf++) begin
-        pair_q[0][leaf] <= pair_sum[0][leaf][CELL_W-1:0];
-        pair_q[1][leaf] <= pair_sum[1][leaf][CELL_W-1:0];
+        for (int s = 0; s < SLICES; s++) begin
+          slice_q[leaf][s] <= slice_sum[leaf][s][SLICE_W-1:0];
+        end
+        for (int s = 0; s < SLICES - 1; s++) begin
+          slice_carry_q[leaf][s] <= slice_sum[leaf][s][SLICE_W];
+        end
+      end
+    end
+  end
+
+  // Pass each slice carry up through the slices that are all ones
+  logic [SLICES-1:0] carry_in[MAX_HYPOTHESES];
+  logic [  CELL_W-1:0] total   [MAX_HYPOTHESES];
+
+  always_comb begin
+    for (int leaf = 0; leaf < MAX_HYPOTHESES; leaf++) begin
+      carry_in[leaf][0] = 1'b0;
+      for (int s = 1; s < SLICES; s++) begin
+        carry_in[leaf][s] = slice_carry_q[leaf][s-1] ||
+            (&slice_q[leaf][s-1] && carry_in[leaf][s-1]);
+      end
+      for (int s = 0; s < SLICES; s++) begin
+        total[leaf][s*SLICE_W+:SLICE_W] = slice_q[leaf][s] + SLICE_W'(carry_in[leaf][s]);
       end
     end
   end
@@ -324,7 +363,7 @@ module ctr_acq_combine
   always_ff @(posedge clk_i) begin
     if (valid_q[P_TOTAL-1]) begin
       for (int leaf = 0; leaf < MAX_HYPOTHESES; leaf++) begin
-        tree_value_q[0][leaf] <= (5'(leaf) < hypotheses_q) ? total_sum[leaf][CELL_W-1:0] : '0;
+        tree_value_q[0][leaf] <= (5'(leaf) < hypotheses_q) ? total[leaf] : '0;
         tree_hyp_q[0][leaf]   <= leaf_hypothesis(leaf);
       end
     end
@@ -375,14 +414,24 @@ module ctr_acq_combine
   // The assertions sample rst_ni in their disable clause, which lint takes
   // for a synchronous use of the asynchronous reset. Waive it here only.
   // verilator lint_off SYNCASYNCNET
-  // Check the scan against the map rows and the sums against overflow
+  // Check the scan against the map rows, and the sums against overflow and the terms
   `CTR_ASSERT(start_idle, start_i |-> !busy_o)
   `CTR_ASSERT(trigger_once, trigger |-> !scan_q)
   `CTR_ASSERT(rows_continuous, map_valid_i && row_cells_q != 8'hFF |=> map_valid_i)
   for (genvar leaf = 0; leaf < MAX_HYPOTHESES; leaf++) begin : g_fits
+    logic [CELL_W-1:0] term_total;
+
+    assign term_total = term_q[0][leaf] + term_q[1][leaf] + term_q[2][leaf] + term_q[3][leaf];
+
     `CTR_ASSERT(pair_fits,
-                valid_q[P_TERM] && 5'(leaf) < hypotheses_q |-> !pair_sum[0][leaf][CELL_W] && !pair_sum[1][leaf][CELL_W])
-    `CTR_ASSERT(total_fits, valid_q[P_PAIR] && 5'(leaf) < hypotheses_q |-> !total_sum[leaf][CELL_W])
+                valid_q[P_TERM] && 5'(leaf) < hypotheses_q |->
+                ((CELL_W + 1)'(term_q[0][leaf]) + (CELL_W + 1)'(term_q[1][leaf])) >> CELL_W == 0 &&
+                ((CELL_W + 1)'(term_q[2][leaf]) + (CELL_W + 1)'(term_q[3][leaf])) >> CELL_W == 0)
+    `CTR_ASSERT(total_fits,
+                valid_q[P_TERM] && 5'(leaf) < hypotheses_q |->
+                ((CELL_W + 2)'(term_q[0][leaf]) + (CELL_W + 2)'(term_q[1][leaf]) +
+                 (CELL_W + 2)'(term_q[2][leaf]) + (CELL_W + 2)'(term_q[3][leaf])) >> CELL_W == 0)
+    `CTR_ASSERT(total_exact, valid_q[P_TERM] |=> total[leaf] == $past(term_total))
   end
   // verilator lint_on SYNCASYNCNET
 
