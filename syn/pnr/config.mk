@@ -44,6 +44,17 @@ ifeq ($(UNIT),ctr_acq_engine)
   export GPL_TIMING_DRIVEN = 0
 endif
 
+# The acquisition engine's 372 register files stand in 31 columns, six
+# above and six below a band of logic, each column with an 8 um channel on
+# its pin edge (macro_array.tcl). The die is sized for that array.
+ifeq ($(UNIT),ctr_acq_engine)
+  export MACRO_PLACEMENT_TCL = $(PNR_DIR)/macro_array.tcl
+  export MACRO_ARRAY ?= 6 8.0
+  export CORE_UTILIZATION =
+  export DIE_AREA ?= 0 0 514.32 519.0
+  export CORE_AREA ?= 2.16 2.16 512.16 516.78
+endif
+
 # The tracking bank's routing left 228 spacing and short violations with the
 # default seed on this RTL and none with seed 2, so its layout takes seed 2
 ifeq ($(UNIT),ctr_track)
