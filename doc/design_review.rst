@@ -751,9 +751,10 @@ the window capture were not read.
 Defects found after the layout
 ------------------------------
 
-Three defects of the RTL and two gaps in the timing constraints were found
-after the units had been laid out. Each RTL fix has a test that failed on the
-tree before it.
+The defects below were found after the units had been laid out. Each fix of
+RTL behaviour has a test that failed on the tree before it. LD-8 to LD-11
+changed no behaviour at the ports and are checked by ``make pnr`` and the
+existing tests.
 
 .. list-table::
    :header-rows: 1
@@ -847,6 +848,45 @@ tree before it.
      - Minor
      - See the README's layout section for the port budgets.
      - ``make pnr``
+   * - LD-8
+     - ``pps_i`` had no input delay, only a false path, so the first
+       register of its synchronizer was an unconstrained end point and the
+       port had neither delay. No layout check counted either.
+     - Minor
+     - ``pps_i`` takes the block input budget with no exception. The layout
+       check fails a unit with a data port that lacks a minimum or maximum
+       delay, an unconstrained or unclocked end point, or, without
+       ``UNIT``, a unit instance of the top that was not laid out.
+     - ``make pnr`` (``ctr_regs``)
+   * - LD-9
+     - The abort merge and the buffer pool lay in no laid-out unit, so the
+       150 ps allowed for the merge in the port budgets was never checked.
+       Laid out as a unit, the merge missed setup by 64.5 ps from the window
+       capture's open ready to ``abort_slot_o``.
+     - Minor
+     - The merge is the unit ``ctr_abort_merge``. It forms the pick with and
+       without the opened slot and lets the ready select the result last.
+       Both units are laid out.
+     - ``make pnr``, unit test ``abort_merge``
+   * - LD-10
+     - The acquisition engine's layout stopped in the router with 25,591
+       violations. The macro placer had packed the 372 register files with
+       pin edges against other macros and off the M3 track grid, and 94% of
+       the violations lay within 0.3 um of a macro edge.
+     - Serious
+     - The register files are placed as an array in columns above and
+       below a logic band, each pin edge facing a channel of its own at one
+       offset from the grid (``syn/pnr/macro_array.tcl``).
+     - ``make pnr`` (``ctr_acq_engine``)
+   * - LD-11
+     - The combine's burst sums were built by synthesis as 32-bit ripple
+       chains (depth 48), which missed by 90.2 ps in the engine's own
+       synthesis and by 223.7 ps after placement.
+     - Minor
+     - The four terms are compressed carry-save and added in 8-bit slices,
+       with the slice carries passed on in the next stage, at the same
+       latency. An assertion compares each total with the terms.
+     - Unit tests ``acq_engine`` and ``acq_engine_random``
 
 Review of the record pacing and the generation fix
 --------------------------------------------------
