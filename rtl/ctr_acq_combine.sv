@@ -431,7 +431,18 @@ module ctr_acq_combine
                 valid_q[P_TERM] && 5'(leaf) < hypotheses_q |->
                 ((CELL_W + 2)'(term_q[0][leaf]) + (CELL_W + 2)'(term_q[1][leaf]) +
                  (CELL_W + 2)'(term_q[2][leaf]) + (CELL_W + 2)'(term_q[3][leaf])) >> CELL_W == 0)
-    `CTR_ASSERT(total_exact, valid_q[P_TERM] |=> total[leaf] == $past(term_total))
+`ifndef SYNTHESIS
+    // Keep the terms' total for the check of the next stage
+    logic [CELL_W-1:0] term_total_q;
+
+    always_ff @(posedge clk_i) begin
+      if (valid_q[P_TERM]) begin
+        term_total_q <= term_total;
+      end
+    end
+
+    `CTR_ASSERT(total_exact, valid_q[P_COMPRESS] |-> total[leaf] == term_total_q)
+`endif
   end
   // verilator lint_on SYNCASYNCNET
 
