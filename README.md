@@ -178,22 +178,24 @@ not used.
 | With the window count stepped in halves (`70affc5`) | -40.3 ps | 1 | 1,486,890 | 416,325 | 471 |
 | With the guard rows as one-hot terms (`8acf12b`) | +26.3 ps | 0 | 1,486,386 | 416,145 | 471 |
 | With the per-channel queued-record bits, before the stop's count (`c007531`) | -175.0 ps | 5 | 1,485,526 | 416,183 | 471 |
-| This tree's RTL, with the stop's count (`8b3812e`) | +83.1 ps | 0 | 1,490,461 | 417,032 | 471 |
+| With the stop's count (`8b3812e`) | +83.1 ps | 0 | 1,490,461 | 417,032 | 471 |
+| This tree's RTL, with the abort merge as a unit and the carry-save combine (`1409e77`) | +17.6 ps | 0 | 1,488,982 | 416,903 | 471 |
 
 On this tree's RTL every end point meets the clock at the slow corner. The
-worst is in the DMA (`reserved_q` through the ring-full test and the
-accept to the queue count `queued_q`, +83.1 ps), and by unit the worst
-slack is: DMA +83.1, acquisition engine +97.5, channelizer +120.7,
-scheduler +133.4, correlator +158.7, window capture +203.9, top level
-+205.2, tracking bank +224.0, register block +292.4 ps. The 10% of the
-period aimed at (222 ps) is not in hand in six units. The synthesis
-report's layout estimate, which adds wire load and clock latency, puts the
-channelizer NCO's phase step (`u_nco.s2_apply_q` to `s3_phase_next_q[31]`,
-built as a ripple of full-adder cells) at -23.3 ps. That step's RTL has not
-changed since `8acf12b`, but synthesis builds it differently from run to
-run of the flat design: on `c007531` it chose the update select before the
-adder and missed by 175.0 ps at five end points in lane 0, while lane 1
-kept +130.5 ps. No RTL change was made for it.
+worst is in the channelizer NCO's phase step (lane 1, `u_nco.s2_apply_q`
+to `s3_phase_next_q[31]`, built as a ripple of full-adder cells,
++17.6 ps), and by unit the worst slack is: channelizer +17.6, tracking bank
++48.0, correlator +85.6, acquisition engine +117.8, window capture +160.2,
+DMA +208.1, scheduler +220.9, register block +269.8, ingest +325.2, top
+level +473.8, buffer pool +591.1, abort merge +714.2, window memory
++791.1 ps. The 10% of the period aimed at (222 ps) is not in hand in seven
+units. The synthesis report's layout estimate, which adds wire load and
+clock latency, puts that NCO step at -109.4 ps. Its RTL has not changed
+since `8acf12b`, but synthesis builds it differently from run to run of
+the flat design: on `8b3812e` the estimate was -23.3 ps, and on `c007531`
+synthesis chose the update select before the adder and missed by 175.0 ps
+at five end points in lane 0. No RTL change was made for it; the
+channelizer's own layout meets setup with +212.5 ps.
 
 The record pacing added a hold flag to the tracking bank's tokens, and the
 next whole run failed in the propagation's second stage (`tok_q[1]` to
@@ -216,21 +218,32 @@ fixed. Unedited cones still move by tens of picoseconds between whole runs.
 
 ### Layout
 
-`make pnr` lays out each unit of the design alone under the stock
-OpenROAD-flow-scripts on ASAP7, from one flow configuration
-(`syn/pnr/config.mk`) and one SDC (`syn/ctr.sdc`). Each unit is
-synthesized again with its register polarity kept, placed, given a clock
-tree, routed, and timed after extraction at the slow (WC) and fast (BC)
-corners against one 2,222 ps clock. The unit's ports are timed against a
-clock generated at one of its own registers, so that after the clock tree
-they see the unit's own insertion delay at each corner, as the neighbouring
-units' registers would. The routed netlist is then proven equal to the
-unit's RTL by the equivalence checker. `syn/pnr_check.py` fails a unit on an
-unrouted net, a router violation, a negative setup, hold, recovery or
-removal slack at either corner, a failed or missing equivalence result, or a
-report line or section it cannot read. The sample ingest (`ctr_ingest`,
-which drives `s_axis_tready_o` from `rst_ni`) is laid out as a unit of its
-own, so that its reset-to-ready path is timed.
+`make pnr` lays out every unit of the design alone, each whole and at its
+full size, under the stock OpenROAD-flow-scripts on ASAP7, from one flow
+configuration (`syn/pnr/config.mk`) and one SDC (`syn/ctr.sdc`). The units
+are the twelve modules that `ctr_top` instantiates, and `ctr_top` itself
+holds only their instances and wiring. Each unit is synthesized again with
+its register polarity kept, placed, given a clock tree, routed, and timed
+after extraction at the slow (WC) and fast (BC) corners against one
+2,222 ps clock. The unit's ports are timed against a clock generated at one
+of its own registers, so that after the clock tree they see the unit's own
+insertion delay at each corner, as the neighbouring units' registers would.
+The routed netlist is then proven equal to the unit's RTL by the
+equivalence checker. The sample ingest (`ctr_ingest`, which drives
+`s_axis_tready_o` from `rst_ni`) is laid out as a unit of its own, so that
+its reset-to-ready path is timed.
+
+`syn/pnr_check.py` fails a unit on an unrouted net, a router violation, a
+negative setup, hold, recovery or removal slack at either corner, a failed
+or missing equivalence result, or a report line or section it cannot read.
+It also fails a unit whose final constraints leave something untimed: a
+data port (every input but the clock, and every output) without both a
+maximum and a minimum delay, an unconstrained or unclocked end point, or a
+register without a clock. These are counted once, because one SDC serves
+both corners, and the first of each kind are named in `signoff_untimed.rpt`
+beside `signoff.rpt`. Without `UNIT`, `make pnr` also fails unless every
+unit instance of `ctr_top` is among the units checked. With `UNIT`, that
+check is skipped and the output says so.
 
 Each boundary between two units has one hand-over time in the SDC. The
 driving unit must deliver its output by that time, and the receiving units
@@ -241,30 +254,43 @@ each) add up to the uncertainty, so the two layouts of a boundary together
 fit one period for setup and cover hold. The default time is 1,011 ps; 33
 boundaries whose paths pass through a unit in logic alone (a ready that
 follows a valid, for example) take their own time, which splits the slack
-that the port paths on both sides left in the first layouts, with 150 ps
-for the top level's abort merge. The block's own ports keep 600 ps maximum
-and 50 ps minimum delays. `rst_ni` takes the budget of a block input. Its
-paths are cut until the clock tree is built, because the reset net is
-unbuffered before placement; the step after the clock tree removes the cut
-and repairs with the reset timed, so routing and the final report check
-recovery, removal and the reset's data paths at both corners.
+that the port paths on both sides left in the first layouts. The abort
+merge (`ctr_abort_merge`) sits on four of them and keeps the times that its
+neighbours had before it was a unit. The block's own ports and `pps_i` keep
+600 ps maximum and 50 ps minimum delays. `rst_ni` takes the budget of a
+block input. Its paths are cut until the clock tree is built, because the
+reset net is unbuffered before placement; the step after the clock tree
+removes the cut and repairs with the reset timed, so routing and the final
+report check recovery, removal and the reset's data paths at both corners.
 
-Each unit was laid out alone with `make pnr UNIT=...` on 2 or 3 cores, under
-these constraints. The RTL column gives the commit each was laid out from;
-units marked "this tree's" have the RTL of this tree.
+Every unit was laid out on the RTL of `49c7c23` with the flow settings of
+`1409e77`. The only later RTL change (`19a4117`) is an assertion register
+that synthesis leaves out, so the netlists are those of this tree. `make
+synth` and then `make pnr` were started in a clean clone on 8 cores shared
+with CI and other runs. The first four units passed in that call, which was
+then stopped during the acquisition engine for time. The engine was laid out
+by `make pnr UNIT=ctr_acq_engine` from the same commit in another folder
+and copied into the clone's build folder, and the other seven units by one
+`make pnr` call with them in `UNIT` in the clone. The table is the output of
+`make pnr-check` over all twelve units of that build folder, which also
+passed its check that every unit of `ctr_top` was laid out. No single plain
+`make pnr` call ran all twelve to the end. The engine's layout took 7,753 s
+on 4 cores of the loaded machine, most of it in the router.
 
-| Unit | RTL | Cells after layout | Synthesized | Hold buffers | Area (µm²) | Macros | WC setup / hold (ps) | BC setup / hold (ps) | WC recovery / removal (ps) | BC recovery / removal (ps) | Router violations | Equivalence |
-|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `ctr_ingest` | `fb84f9b`, as `ctr_channelizer` | 2,104 | 1,217 | 673 | 272 | 0 | +244.5 / +85.9 | +332.8 / +19.9 | +1,381.3 / +62.3 | +1,482.0 / +33.2 | 0 | proved |
-| `ctr_channelizer` | `88ee3a8`, this tree's but for the package's `guard_rows`, which it does not use | 328,330 | 201,199 | 110,953 | 43,057 | 4 | +212.5 / +67.0 | +349.4 / +14.7 | +486.9 / +208.0 | +1,042.3 / +102.6 | 0 | proved |
-| `ctr_correlator` | `88ee3a8`, this tree's but for the package's `guard_rows`, which it does not use | 224,218 | 144,794 | 70,167 | 28,679 | 0 | +162.0 / +74.2 | +346.7 / +13.5 | +740.6 / +136.8 | +1,166.7 / +64.3 | 0 | proved |
-| `ctr_track` | `7d8496c`, this tree's (routing seed 2) | 714,377 | 698,539 | 302,840 | 99,896 | 9 | +79.3 / +42.3 | +162.1 / +8.3 | +797.9 / +224.9 | +1,175.3 / +110.6 | 0 | proved |
-| `ctr_scheduler` | `8acf12b`, this tree's | 146,774 | 86,041 | 43,569 | 21,252 | 11 | +104.3 / +61.6 | +227.9 / +13.0 | +362.9 / +130.2 | +970.2 / +66.1 | 0 | proved |
-| `ctr_dma` | `c007531`, this tree's | 15,962 | 8,769 | 5,393 | 3,037 | 4 | +216.5 / +59.7 | +287.6 / +16.7 | +1,236.1 / +86.7 | +1,407.4 / +44.3 | 0 | proved |
-| `ctr_regs` | `fb84f9b`, as `ctr_channelizer` | 129,466 | 73,165 | 34,734 | 17,260 | 0 | +57.7 / +24.2 | +227.0 / +12.8 | +372.7 / +126.5 | +991.3 / +66.4 | 0 | proved |
-| `ctr_wcapture` | `fb84f9b`, as `ctr_channelizer` | 144,924 | 87,016 | 48,259 | 18,668 | 0 | +23.5 / +58.8 | +113.3 / +17.1 | +653.4 / +66.9 | +1,122.4 / +35.1 | 0 | proved |
-| `ctr_wmem` | `fb84f9b`, as `ctr_channelizer` | 11,637 | 4,714 | 2,227 | 49,095 | 71 | +114.8 / +36.8 | +244.3 / +21.5 | +1,263.9 / +150.9 | +1,423.1 / +75.1 | 0 | proved |
-| `ctr_acq_engine` (whole, default build) | `88ee3a8`, as `ctr_channelizer` | not finished | 205,407 | | | 372 | -223.7 setup after global route | | | | 25,591 when the router stopped, nets unrouted | not run |
+| Unit | Cells after layout | Synthesized | Hold buffers | Area (µm²) | Macros | WC setup / hold (ps) | BC setup / hold (ps) | WC recovery / removal (ps) | BC recovery / removal (ps) | Router violations | Untimed | Equivalence | Layout (s) |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `ctr_ingest` | 2,104 | 1,217 | 673 | 272 | 0 | +244.5 / +85.9 | +332.8 / +19.9 | +1,381.3 / +62.3 | +1,482.0 / +33.2 | 0 | 0 | proved | 56 |
+| `ctr_channelizer` | 328,330 | 201,199 | 110,953 | 43,057 | 4 | +212.5 / +67.0 | +349.4 / +14.7 | +486.9 / +208.0 | +1,042.3 / +102.6 | 0 | 0 | proved | 504 |
+| `ctr_correlator` | 224,218 | 144,794 | 70,167 | 28,679 | 0 | +162.0 / +74.2 | +346.7 / +13.5 | +740.6 / +136.8 | +1,166.7 / +64.3 | 0 | 0 | proved | 504 |
+| `ctr_track` | 714,377 | 698,539 | 302,840 | 99,896 | 9 | +79.3 / +42.3 | +162.1 / +8.3 | +797.9 / +224.9 | +1,175.3 / +110.6 | 0 | 0 | proved | 1,943 |
+| `ctr_acq_engine` | 305,750 | 204,459 | 70,067 | 145,401 | 372 | +95.3 / +52.5 | +386.5 / +2.7 | +380.5 / +298.8 | +954.2 / +145.4 | 0 | 0 | proved | 7,753 |
+| `ctr_scheduler` | 146,774 | 86,041 | 43,569 | 21,252 | 11 | +104.3 / +61.6 | +227.9 / +13.0 | +362.9 / +130.2 | +970.2 / +66.1 | 0 | 0 | proved | 406 |
+| `ctr_dma` | 15,962 | 8,769 | 5,393 | 3,037 | 4 | +216.5 / +59.7 | +287.6 / +16.7 | +1,236.1 / +86.7 | +1,407.4 / +44.3 | 0 | 0 | proved | 77 |
+| `ctr_regs` | 129,597 | 73,165 | 34,895 | 17,289 | 0 | +61.7 / +58.2 | +230.8 / +15.2 | +413.0 / +108.8 | +1,003.2 / +54.8 | 0 | 0 | proved | 324 |
+| `ctr_wcapture` | 144,924 | 87,016 | 48,259 | 18,668 | 0 | +23.5 / +58.8 | +113.3 / +17.1 | +653.4 / +66.9 | +1,122.4 / +35.1 | 0 | 0 | proved | 271 |
+| `ctr_wmem` | 11,637 | 4,714 | 2,227 | 49,095 | 71 | +114.8 / +36.8 | +244.3 / +21.5 | +1,263.9 / +150.9 | +1,423.1 / +75.1 | 0 | 0 | proved | 134 |
+| `ctr_bufpool` | 3,345 | 2,481 | 665 | 440 | 0 | +263.9 / +75.8 | +337.7 / +19.1 | +1,412.7 / +71.6 | +1,492.4 / +35.9 | 0 | 0 | proved | 60 |
+| `ctr_abort_merge` | 141 | 110 | 9 | 15 | 0 | +12.5 / +57.0 | +85.5 / +20.3 | +1,510.0 / +45.3 | +1,539.9 / +22.0 | 0 | 0 | proved | 63 |
 
 Cells are counted after layout without fillers, taps and decaps. Most hold
 buffers pad paths between registers of a unit: a register that keeps its
@@ -285,24 +311,36 @@ examined.
 
 The layout under the earlier SDC (600 ps on every unit port, reset
 untimed) fails the new check: the DMA laid out that way has no recovery
-path in its final report. The 150 ps wire and abort-merge allowances are
-checked by no layout, because the whole design has not been placed, and
-`ctr_bufpool` and the abort merge of `ctr_top` lie in no laid-out unit.
-The hand-over times were derived with scripts that are not in the tree
+path in its final report. The 150 ps wire allowance is checked by no
+layout, because the whole design has not been placed. The hand-over times were derived with scripts that are not in the tree
 (`tools/README.rst`); after an RTL change at a unit port a time may need
 to be derived again, which the layout check shows as a negative port
 slack.
 
-The acquisition engine is placed without timing-driven placement
-(`syn/pnr/config.mk`), because timing-driven placement removed
-synthesis's buffer tree from one ring write-address bit to the write masks
-of its 320 ring register files (20,483 pins), which the repair did not
-rebuild, and setup then missed by 143 ns after the clock tree. Placed
-without timing it met setup and hold after global routing on an earlier
-tree, but the detailed router stopped after four rounds with 17,249
-violations then and 25,591 (mostly shorts) on this tree's RTL under the new
-constraints. A registered copy of the lane select in each ring bank would
-take that net out of the layout's hands; it is not built.
+The acquisition engine's 372 register files are placed by
+`syn/pnr/macro_array.tcl` rather than by the macro placer. They stand in 31
+columns, six above and six below a band of logic across the middle of the
+core, in name order, so that each column holds the banks of one memory.
+Every register file faces its pin edge left into an 8 µm channel of its
+own, with the edge 3 nm short of an M3 track and each row on the 2.16 µm
+step of the rows and supply stripes. Left to the macro placer, the register
+files were packed with pin edges against other macros and at random offsets
+from the grid, and the router stopped with 25,591 violations, 94% of them
+within 0.3 µm of a macro edge. The engine is also placed without
+timing-driven placement, because that removed synthesis's buffer tree from
+one ring write-address bit to the write masks of the 320 ring register
+files (20,483 pins), which the repair did not rebuild.
+
+The router reports no violation in the engine, but a rule check of its
+final layout (`drt::check_drc`, run by hand on this tree's layout) finds 24
+shorts and 24 spacing violations, all between two M5 supply stripes and the
+M5 routing blockages that `syn/pnr/macro_access.tcl` puts over the
+register files' pin edges. The blockages are routing blockages, not metal,
+so these are not counted, and the pass check does not read them. About
+15,100 markers of M4 spacing between fixed shapes, which the router does not count
+either, stay through its passes on the engine, while it works for about an
+hour and a half on a loaded machine on fewer than 100 of its own. Each
+names two signal nets; where they lie was not examined.
 
 The synthesized whole design passed `regs_reset` in the simulator from
 unknown values on an earlier netlist, with every control output known after
@@ -383,25 +421,29 @@ built, with its reason.
   the 195 of the run before them, which also lengthens the two-core time
   above. No run on all 8 cores with nothing beside it is recorded.
 - Timing: the whole design meets 450 MHz at the slow corner in synthesis
-  (+83.1 ps, `make synth` on `8b3812e`), but the aimed 10% of the period is
-  not in hand in six units, and the synthesis report's layout estimate puts
-  the channelizer NCO's phase step at -23.3 ps. On `c007531`, whose
-  channelizer RTL is the same, synthesis built that step as one carry chain
-  behind the update select and missed by 175.0 ps, so the step's timing
-  depends on how synthesis happens to structure it. The whole design has
-  not been placed.
-- Layout: `make pnr` has not run all ten units in one call; each was laid
-  out alone. The acquisition engine (whole, default build) did not route
-  after three attempts (25,591 router violations on this tree's RTL, and
-  -223.7 ps of setup after global routing), so no layout of it exists.
-  Fast-corner hold slack is below the repair's 20 ps margin in the tracking
-  bank (+8.3 ps), the register block (+12.8 ps), the correlator
-  (+13.5 ps) and the channelizer (+14.7 ps), though not negative. The
-  150 ps wire and abort-merge allowances of the port budgets are checked by
-  no layout, the chain from the scheduler's `open_o` through the window
-  capture and the abort merge keeps only 10 ps beyond them, and
-  `ctr_bufpool` and the abort merge lie in no laid-out unit. The scripts
-  that derived the hand-over times are not in the tree.
+  (+17.6 ps, `make synth` on `1409e77`), but the aimed 10% of the period is
+  not in hand in seven units, and the synthesis report's layout estimate
+  puts the channelizer NCO's phase step at -109.4 ps. The step's timing
+  depends on how synthesis happens to structure it (-23.3 ps on `8b3812e`,
+  a 175.0 ps miss on `c007531`, same RTL). The whole design has not been
+  placed.
+- Layout: every unit passes `make pnr` on this tree, but no single plain
+  `make pnr` call ran all twelve units to its end in this session (see
+  Layout). The acquisition engine's router run is long (7,753 s of layout
+  on 4 loaded cores), through about 15,100 M4 spacing markers between
+  fixed shapes that it does not count and that were not examined, and a
+  rule check of its final layout finds 48 violations between M5 supply
+  stripes and the M5 routing blockages over the register files' pin edges,
+  which the router and the pass check do not count. Fast-corner hold slack
+  is below the repair's 20 ps margin, though not negative, in the
+  acquisition engine (+2.7 ps), the tracking bank (+8.3 ps), the scheduler
+  (+13.0 ps), the correlator (+13.5 ps), the channelizer (+14.7 ps), the
+  register block (+15.2 ps), the DMA (+16.7 ps), the window capture
+  (+17.1 ps), the buffer pool (+19.1 ps) and the ingest (+19.9 ps). The
+  abort merge keeps +12.5 ps of setup at its ports. The 150 ps wire
+  allowance of the port budgets is checked by no layout, because the whole
+  design has not been placed. The scripts that derived the hand-over times
+  are not in the tree.
 - Gate-level: no record-writing test has run to its end on the synthesized
   netlist; the simulator needs about ten hours for the shortest one.
 - `make load` at 1:1:1:1 stopped at a simulator internal fault after
