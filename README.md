@@ -361,7 +361,7 @@ proved to depth 12, and the buffer pool's quota and no-double-grant checks to
 depth 14. Their concurrent twins run in every top-level simulation and in
 the correlator, DMA and window unit tests.
 
-Coverage (`make coverage`, in CI, from the CI run of this tree below): all RTL files together reach 99.2% of
+Coverage (`make coverage`, in CI, from the CI run of `668fea9`, before the abort merge became a unit): all RTL files together reach 99.2% of
 lines and 98.5% of branches, every file reaches 90% but `ctr_top.sv` and
 `ctr_sched_reserve.sv`, and every cover point of the test plan is hit but
 `TrackingWaitsBehindVerify`. These three are listed with their reasons in
@@ -384,20 +384,24 @@ their arguments, given in the table (the two waivers).
 
 ### CI time and regression
 
-`.ci/run` ran on a clean clone of commit `668fea9`, which has this tree's
-RTL and tests, with an empty home and `JOBS=6` on the 8-core machine: 38
-minutes (2,265 s) and 231 CPU minutes, passed. Steps, wall and CPU seconds:
-lint 29 / 46, elab 4 / 4, model self-tests 19 / 15, proofs 141 / 486; the
-165 unit and CI-set simulations 842 / 5,828, the six mutant proofs 413 / 298
-and the two top-level coverage builds 1,054 / 747 (side by side); then
-coverage 1,068 / 6,319 and the deliberate faults 60 / 103 (22 killed, 6
-proved equivalent, 2 waived). All RTL files together reach 99.2% of lines
-and 98.5% of branches. The two-core time was not measured this session;
-at 231 CPU minutes it cannot be under 115 minutes.
+`.ci/run` ran on a clean clone of commit `19a4117`, which has this tree's
+RTL and tests, with an empty home and `JOBS=8` on the 8-core machine, while
+no layout ran. Steps, wall and CPU seconds: lint 48 / 56, formal 204 / 654;
+the 166 unit and CI-set simulations 1,196 / 8,752 (all passed) and the six
+mutant proofs 615 / 385, side by side with the two top-level coverage
+builds; then the deliberate faults 130 s wall (22 killed, 6 proved equivalent, 2 waived). Its coverage step had not finished when this README was written, so no coverage figure of this tree is given; the figures below are of `668fea9`. The run before it, on `15ab826` with `JOBS=4` beside the
+layouts, passed lint, proofs and all 166 simulations and failed coverage,
+because the combine's new `$past` assertion failed under Verilator in the
+two acquisition unit tests; `19a4117` replaced it, and those tests then
+passed under Verilator with every acquisition file above 90%. On `668fea9`
+the whole run took 38 minutes and 231 CPU minutes with `JOBS=6`. The
+two-core time was not measured this session.
 
 `make regress` (every top-level test on both builds, 138 runs) ran on
-commit `8b3812e`, which has this tree's RTL, with `JOBS=6` on the 8-core
-machine: all 138 passed, in 39 minutes (2,354 s) and 16,845 CPU seconds.
+commit `8b3812e` with `JOBS=6`: all 138 passed, in 39 minutes (2,354 s)
+and 16,845 CPU seconds. On this tree's RTL it was started and stopped after
+25 runs (all passed) to give the layouts the cores; the other 113 runs were
+not made on this tree.
 
 ## Known issues
 
