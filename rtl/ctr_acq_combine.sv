@@ -419,10 +419,6 @@ module ctr_acq_combine
   `CTR_ASSERT(trigger_once, trigger |-> !scan_q)
   `CTR_ASSERT(rows_continuous, map_valid_i && row_cells_q != 8'hFF |=> map_valid_i)
   for (genvar leaf = 0; leaf < MAX_HYPOTHESES; leaf++) begin : g_fits
-    logic [CELL_W-1:0] term_total;
-
-    assign term_total = term_q[0][leaf] + term_q[1][leaf] + term_q[2][leaf] + term_q[3][leaf];
-
     `CTR_ASSERT(pair_fits,
                 valid_q[P_TERM] && 5'(leaf) < hypotheses_q |->
                 ((CELL_W + 1)'(term_q[0][leaf]) + (CELL_W + 1)'(term_q[1][leaf])) >> CELL_W == 0 &&
@@ -437,7 +433,7 @@ module ctr_acq_combine
 
     always_ff @(posedge clk_i) begin
       if (valid_q[P_TERM]) begin
-        term_total_q <= term_total;
+        term_total_q <= term_q[0][leaf] + term_q[1][leaf] + term_q[2][leaf] + term_q[3][leaf];
       end
     end
 
