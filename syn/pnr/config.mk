@@ -40,14 +40,11 @@ export PLACE_DENSITY ?= 0.60
 # placement first removes every synthesis buffer, and the repair after
 # placement then left 10,241 mask pins on one register output (setup missed
 # by 143 ns). Place the engine without timing, so that it keeps the tree.
+# The engine's 372 register files stand in 31 columns, six above and six
+# below a band of logic, each column with an 8 um channel on its pin edge
+# (macro_array.tcl). The die is sized for that array.
 ifeq ($(UNIT),ctr_acq_engine)
   export GPL_TIMING_DRIVEN = 0
-endif
-
-# The acquisition engine's 372 register files stand in 31 columns, six
-# above and six below a band of logic, each column with an 8 um channel on
-# its pin edge (macro_array.tcl). The die is sized for that array.
-ifeq ($(UNIT),ctr_acq_engine)
   export MACRO_PLACEMENT_TCL = $(PNR_DIR)/macro_array.tcl
   export MACRO_ARRAY ?= 6 8.0
   export CORE_UTILIZATION =
