@@ -36,8 +36,9 @@ set height [$master getHeight]
 set grid [expr {round(0.432 * $dbu)}]
 set pitch_x [expr {(($width + round($channel * $dbu) + $grid - 1) / $grid) * $grid}]
 
-# Put the pin edge 3 nm short of an M3 track, where the router enters pins
-# without jogs, and each row on a 2.16 um step of the rows and supply stripes
+# Put the pins' inner ends 1 nm short of an M3 track, an offset at which the
+# macro placer's layout left few violations at a macro, and each row on a
+# 2.16 um step of the rows and supply stripes
 set track [expr {round(0.036 * $dbu)}]
 set offset [expr {round(0.020 * $dbu)}]
 set x0 [expr {[$core xMin] + round($channel * $dbu)}]
